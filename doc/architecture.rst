@@ -1,0 +1,232 @@
+Gersau-FAU microarchitecture
+============================
+
+Gersau-FAU executes atomics and synchronization requests beside one slice of
+the last-level cache. Requests arrive on the credited fabric request channel,
+wait in a 128-entry request buffer, are ordered per 64-byte line by the
+line-order scheduler and execute in the ALU pipeline on lines that the unit
+owns. The ownership agent obtains lines from the home node and the owned-line
+store keeps them. Barriers and parked waiters live in the synchronization unit
+and hold no request buffer entry.
+
+The whole block runs on one clock (``clk``) with one active-low asynchronous
+reset (``rst_n``), released through ``fau_reset_sync`` in ``fau_ready_ctrl``.
+Every unit receives the synchronized reset.
+
+Sizes
+-----
+
+Every size is a parameter of ``fau_pkg``. The shipped block uses the defaults.
+
+================================  ==========  =====================================
+Item                              Default     Implementation
+================================  ==========  =====================================
+request buffer                    128         4 x ``fau_ram_1r1w`` 128 x 64 + 2 more, next pointers in flops
+line table                        64          flops
+owned-line store                  64 x 8      data 8 x ``fau_ram_1p`` 256 x 128, tags 8 x ``fau_ram_1r1w`` 64 x 64
+partials                          8 x 8 lanes flops
+fill landing buffer               2 lines     flops
+ownership trackers                48          flops
+barrier contexts                  64          flops
+wait table                        256         keys in flops, payload and deadlines in ``fau_ram_1p``
+region table                      16          flops, shadow and active copy
+error log                         8           flops
+================================  ==========  =====================================
+
+Units
+-----
+
+=================  ==================================================================
+Module             Job
+=================  ==================================================================
+``fau_ingress``    credit accept, request buffer, decode and checks, error responses,
+                   credit return
+``fau_sched``      line table with CAM, per-line lists, line states, issue, merge
+                   decision, snoop stop and drain, region in-flight tracking
+``fau_store``      ordered tag pipeline, state, pseudo-LRU, victim choice, data banks
+                   and their arbitration, landing buffer, outbound line path, partials
+``fau_alu``        stages I, R, D, X, W, row bypass, forwarding loop, every operation
+``fau_agent``      trackers, ReadOwn, CompAck, fills, write-back channel, snoop channel
+``fau_sync``       barrier contexts, wait table, rechecks, time-out sweep
+``fau_egress``     response arbitration and response credits
+``fau_regs``       APB register file, region table, apply, error log, interrupt
+``fau_ready_ctrl`` reset synchronizer and the ready output
+=================  ==================================================================
+
+Unit boundaries
+---------------
+
+All types are in ``fau_pkg``. A ``_valid`` without a matching ``_ready`` is a
+transfer that the receiver always accepts. Where a ``_ready`` exists, a
+transfer happens in a cycle with both high, and a source never withdraws or
+changes a pending transfer.
+
+Ingress to scheduler
+~~~~~~~~~~~~~~~~~~~~
+
+``ingress_sched_disp`` carries one checked request per cycle in arrival order:
+its buffer entry, line address, region index and mode, opcode, size,
+non-returning flag, byte offset in the line, requester id, tag and the low 64
+bits of operand A (the addend of a mergeable add). Barriers and failed requests
+never reach the scheduler.
+
+Request buffer read and free
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler's issue register (stage I) drives ``sched_ingress_rd_entry``.
+The whole flit of that entry appears on ``ingress_alu_rd_flit`` in the next
+cycle, which is the op's first cycle in stage R. The ALU captures it there.
+The scheduler frees the entry with ``sched_ingress_free`` in the cycle the op
+moves from I to R, and frees a merged request's entry with
+``sched_ingress_merge_free``. Ingress frees the entries of barriers and failed
+requests itself. Ingress returns at most one credit per cycle and keeps a
+count of credits owed.
+
+Scheduler and store: the tag pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler sends at most one lookup per cycle on ``sched_store_lookup``.
+Results return on ``store_sched_lookup_res`` in the same order, a fixed number
+of cycles later (three). Kinds:
+
+``LK_ACTIVATE``
+   A line table entry wants its line. A hit on a valid way that is not
+   EVICTING returns ``hit`` and the way, and pins the way. Otherwise the store
+   chooses a way in the same slot: an invalid way, else the least recently
+   used unwatched way without a partial, else any other way, never a pinned
+   way and never a way that an ALU stage holds. The chosen way is pinned for
+   the new line. If it held a valid line, that line becomes EVICTING and its
+   read-out and write-back start at once. The result carries ``hit = 0`` and
+   the way. If every way is pinned or held, the result has ``no_way`` and
+   nothing changes.
+``LK_MERGE``
+   As ``LK_ACTIVATE`` for a non-returning add in an OWNED region whose line
+   has no queued op. If the line is resident, not EVICTING, not watched and
+   a partial slot can be had, the add is accumulated into the line's partial,
+   the way is not pinned, and the result has ``merged``. Otherwise it behaves
+   as ``LK_ACTIVATE``.
+``LK_SNOOP``
+   Reports ``hit`` with the way for a resident line, ``evicting`` for a line
+   whose write-back has been decided but whose first write-back beat has not
+   yet been accepted by the agent, and neither for a line that is not
+   resident. It changes no state.
+
+``partial`` in a hit result tells the scheduler that the line has an unfolded
+partial. Before the first non-mergeable op of such a line issues, the
+scheduler sends ``sched_store_fold`` and waits for ``store_sched_fold_done``.
+
+The scheduler clears a pin with ``sched_store_unpin`` when a line table entry
+retires. An entry retires only when its queue is empty, its CompAck has been
+accepted and no op of the line is in an ALU stage.
+
+Fills
+~~~~~
+
+The agent passes fill beats to the landing buffer with the line table entry,
+location and line tag (``agent_store_fill``). The store installs a line once
+both beats are in and its way's victim, if any, has been read out. Installing
+writes the four rows, the tag, valid and clean state, then pulses
+``store_sched_filled`` with the entry. The scheduler moves the entry to READY
+and gives it issue priority.
+
+Snoop read, release and loss
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sched_store_snoop`` asks the store to read a drained line for a snoop. The
+store reads the four rows through the fold adder, passes two beats to the agent
+on ``store_agent_snp``, invalidates the way, reports a loss on
+``store_sync_loss`` and pulses ``store_sched_snoop_done``. The way stays pinned
+while the entry lives.
+
+``sched_store_release`` starts the write-back of a drained PASSTHRU line. The
+way becomes EVICTING in that cycle. The store reads the line through the fold
+adder, passes it to the agent on ``store_agent_wb`` marked dirty or clean,
+invalidates the way, reports a loss and pulses ``store_sched_release_done``.
+
+Victims take the same outbound path. Every line that leaves the store is
+written back, clean or dirty. EVICTING ends when the first beat of the line's
+write-back has been accepted by the agent.
+
+ALU and store
+~~~~~~~~~~~~~
+
+``alu_store_rd`` asks for one bank row in stage R and ``store_alu_rd_gnt``
+answers in the same cycle from registered state. The row arrives on
+``store_alu_rd_data`` in the next cycle (stage D). A refused read holds stage
+R, and ``alu_sched_stall`` holds stage I. ``alu_store_wr`` writes one whole row
+in stage W and is never refused. It also marks the way dirty.
+
+Bank arbitration ranks, per bank and cycle: ALU write, snoop read, ALU read,
+fill write, victim or release read, fold access. An access refused for two
+cycles raises its bit in ``store_sched_bank_hold`` for one cycle, and the
+scheduler issues no op to that bank in that cycle.
+
+``alu_store_watchq_loc`` names the location of the op in stage X and
+``store_alu_watched`` returns its watched bit in the same cycle from flops.
+``alu_store_watch`` sets the watched bit in stage W for a parking WAITNE.
+
+ALU occupancy
+~~~~~~~~~~~~~
+
+``alu_occ`` shows stages R, D, X and W (index 0 to 3). The scheduler adds its
+own stage I. The scheduler uses it to drain a line before a snoop read, a
+release or retirement, and the store excludes those locations from victim
+choice.
+
+Scheduler and ALU
+~~~~~~~~~~~~~~~~~
+
+``sched_alu_issue`` is the stage I register. It holds while ``alu_sched_stall``
+is high. Every issued op has a reserved slot in egress. The scheduler starts
+with ``ALU_RSP_SLOTS`` slots, takes one at issue and gets one back on
+``egress_sched_slot_ret`` or ``alu_sched_slot_ret`` (an op that ends without a
+response, such as a parked WAITNE). Rechecks from the synchronization unit
+enter through the same register with ``recheck`` set and take no slot.
+``alu_sched_done`` reports each completed request with its region in stage W.
+
+Scheduler and agent
+~~~~~~~~~~~~~~~~~~~
+
+``sched_agent_readown`` asks for a line for an entry in FILL. The agent queues
+it, allocates a tracker when it sends ReadOwn and frees the tracker when the
+second fill beat has been passed to the store. ``sched_agent_compack`` asks
+for CompAck after a newly filled line's head op has issued, and
+``agent_sched_ack_done`` reports that the home has accepted it.
+
+The agent hands each snoop to the scheduler on ``agent_sched_snoop`` and holds
+the snoop channel until the answer is sent. The scheduler answers with
+``sched_agent_snoop_res``: ``SNP_MISS`` (answer a miss now) or ``SNP_HIT``
+(the data follows on ``store_agent_snp``).
+
+Scheduler snoop handling
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler takes a snoop ahead of requests into its CAM stage, then sends
+an ``LK_SNOOP`` lookup. A miss is answered at once. An EVICTING result is
+looked up again until it turns into a miss. On a hit the line's entry, or the
+reserved entry if it has none, goes to SNOOPED. Once no op of the line is in I
+or in an ALU stage, the scheduler sends ``sched_store_snoop`` and answers
+``SNP_HIT``. After ``store_sched_snoop_done`` an entry with queued ops goes to
+FILL with the same way, and an entry without ops retires. Requests that hit the
+reserved entry wait at the scheduler input until the snoop ends, so that the
+reserved entry never waits for a fill.
+
+Synchronization unit
+~~~~~~~~~~~~~~~~~~~~
+
+ALU events (park, write to a watched line, recheck result) arrive on
+``alu_sync_evt`` in stage W order. Losses arrive on ``store_sync_loss``. A
+recheck request enters the scheduler on ``sync_sched_recheck``.
+``sync_sched_throttle`` stops issue while the event queue is nearly full.
+``sync_store_unwatch`` clears a watched bit when the last waiter of a line is
+gone and no park for the line is pending.
+
+Registers and regions
+~~~~~~~~~~~~~~~~~~~~~
+
+``regs_ingress_region`` is the active region table. While
+``regs_ingress_hold`` is high, ingress holds new requests before the region
+compare. A region is busy while ingress holds a checked request of it
+(``ingress_regs_region_busy``) or the scheduler has a request of it in a queue
+or in the ALU, or a line table entry of it (``sched_regs_region_busy``). An
+apply commits when no region in its mask is busy.

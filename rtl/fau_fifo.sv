@@ -1,0 +1,52 @@
+module fau_fifo #(
+  parameter int unsigned DEPTH = 4,
+  parameter int unsigned WIDTH = 8,
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+) (
+  input  logic             clk,
+  input  logic             rst_n,
+  input  logic             push_valid,
+  output logic             push_ready,
+  input  logic [WIDTH-1:0] push_data,
+  output logic             pop_valid,
+  input  logic             pop_ready,
+  output logic [WIDTH-1:0] pop_data,
+  output logic [CNT_W-1:0] count
+);
+
+  logic [WIDTH-1:0] mem_q[DEPTH];
+  logic [PTR_W-1:0] wr_ptr_q;
+  logic [PTR_W-1:0] rd_ptr_q;
+  logic [CNT_W-1:0] count_q;
+  logic             push;
+  logic             pop;
+
+  assign push_ready = (count_q != CNT_W'(DEPTH));
+  assign pop_valid  = (count_q != '0);
+  assign pop_data   = mem_q[rd_ptr_q];
+  assign count      = count_q;
+  assign push       = push_valid && push_ready;
+  assign pop        = pop_valid && pop_ready;
+
+  function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (push) mem_q[wr_ptr_q] <= push_data;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (push) wr_ptr_q <= next_ptr(wr_ptr_q);
+      if (pop) rd_ptr_q <= next_ptr(rd_ptr_q);
+      if (push != pop) count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,61 @@
+module fau_ram_1r1w #(
+  parameter int unsigned DEPTH = 128,
+  parameter int unsigned WIDTH = 64,
+  parameter int unsigned ADDR_W = $clog2(DEPTH)
+) (
+  input  logic              clk,
+  input  logic              re,
+  input  logic [ADDR_W-1:0] raddr,
+  output logic [WIDTH-1:0]  rdata,
+  input  logic              we,
+  input  logic [ADDR_W-1:0] waddr,
+  input  logic [WIDTH-1:0]  wdata
+);
+
+`ifdef SYNTHESIS
+  localparam int unsigned SLICES = (WIDTH + 63) / 64;
+  localparam int unsigned PAD_W = SLICES * 64;
+
+  logic [PAD_W-1:0] wdata_pad;
+  logic [PAD_W-1:0] rdata_pad;
+
+  assign wdata_pad = PAD_W'(wdata);
+  assign rdata = rdata_pad[WIDTH-1:0];
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    if (DEPTH == 128) begin : g_128
+      fakeregfile_128x64 u_macro (
+        .rclk     (clk),
+        .ren_in   (re),
+        .raddr_in (raddr),
+        .rdata_out(rdata_pad[s*64+:64]),
+        .wclk     (clk),
+        .wen_in   (we),
+        .waddr_in (waddr),
+        .wdata_in (wdata_pad[s*64+:64]),
+        .wmask_in ({64{1'b1}})
+      );
+    end else begin : g_64
+      fakeregfile_64x64 u_macro (
+        .rclk     (clk),
+        .ren_in   (re),
+        .raddr_in (raddr),
+        .rdata_out(rdata_pad[s*64+:64]),
+        .wclk     (clk),
+        .wen_in   (we),
+        .waddr_in (waddr),
+        .wdata_in (wdata_pad[s*64+:64]),
+        .wmask_in ({64{1'b1}})
+      );
+    end
+  end
+`else
+  // a read of the row written in the same cycle returns the old data
+  logic [WIDTH-1:0] mem_q[DEPTH];
+  always_ff @(posedge clk) begin
+    if (we) mem_q[waddr] <= wdata;
+    if (re) rdata <= mem_q[raddr];
+  end
+`endif
+
+endmodule
