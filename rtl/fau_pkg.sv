@@ -322,11 +322,11 @@ package fau_pkg;
   endfunction
 
   function automatic logic [SET_W-1:0] fau_set_of(logic [LINE_W-1:0] line);
-    return line[SET_W-1:0];
+    fau_set_of = line[SET_W-1:0];
   endfunction
 
   function automatic logic [LINE_TAG_W-1:0] fau_tag_of(logic [LINE_W-1:0] line);
-    return line[LINE_W-1:SET_W];
+    fau_tag_of = line[LINE_W-1:SET_W];
   endfunction
 
   function automatic logic fau_is_amo(fau_op_e op);
