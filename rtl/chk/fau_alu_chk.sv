@@ -1,0 +1,156 @@
+module fau_alu_chk
+  import fau_pkg::*;
+(
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              sched_alu_issue_valid,
+    input logic                              alu_sched_stall,
+    input fau_alu_occ_t [ALU_OCC_STAGES-1:0] alu_occ,
+    input logic                              alu_store_rd_valid,
+    input logic         [        BANK_W-1:0] alu_store_rd_bank,
+    input logic                              store_alu_rd_gnt,
+    input logic                              alu_store_wr_valid,
+    input logic         [        BANK_W-1:0] alu_store_wr_bank,
+    input fau_loc_t                          alu_store_wr_loc,
+    input logic                              alu_store_watch_valid,
+    input fau_loc_t                          alu_store_watch,
+    input logic                              alu_egress_rsp_valid,
+    input fau_status_e                       alu_egress_rsp_status,
+    input logic                              alu_sched_slot_ret,
+    input logic                              alu_sched_done_valid,
+    input logic                              alu_sync_evt_valid,
+    input fau_evt_e                          alu_sync_evt_kind,
+    input fau_loc_t                          alu_sync_evt_loc,
+    input logic                              d_valid_q,
+    input logic                              match_x_d,
+    input logic                              match_w_d,
+    input logic                              match_p_d,
+    input logic                              x_forward_q,
+    input logic                              w_valid_q,
+    input logic                              w_write_q,
+    input logic                              w_park_q
+);
+
+  // read handshake
+  a_stall_on_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_sched_stall == (alu_store_rd_valid && !store_alu_rd_gnt));
+
+  a_read_needs_op :
+  assert property (@(posedge clk) disable iff (!rst_n) alu_store_rd_valid |-> alu_occ[0].valid);
+
+  a_stall_holds_r :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_sched_stall |=> alu_occ[0].valid && alu_occ[0] == $past(
+      alu_occ[0]
+  ));
+
+  a_stall_makes_bubble :
+  assert property (@(posedge clk) disable iff (!rst_n) alu_sched_stall |=> !alu_occ[1].valid);
+
+  a_issue_enters_r :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_alu_issue_valid && !alu_sched_stall |=> alu_occ[0].valid);
+
+  // the ALU write wins its bank
+  a_no_read_beside_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_store_wr_valid && alu_store_rd_valid && store_alu_rd_gnt
+    |-> alu_store_wr_bank != alu_store_rd_bank);
+
+  // stages D, X and W never stall
+  for (genvar s = 1; s < ALU_OCC_STAGES; s++) begin : g_advance
+    a_stage_moves :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      alu_occ[s-1].valid && !(s == 1 && alu_sched_stall)
+      |=> alu_occ[s].valid && alu_occ[s] == $past(
+        alu_occ[s-1]
+    ));
+
+    a_bubble_moves :
+    assert property (@(posedge clk) disable iff (!rst_n) !alu_occ[s-1].valid |=> !alu_occ[s].valid);
+  end
+
+  // row source in D
+  a_bank_data_was_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    d_valid_q && !match_x_d && !match_w_d && !match_p_d
+    |-> $past(
+      alu_store_rd_valid && store_alu_rd_gnt
+  ));
+
+  a_forward_from_w :
+  assert property (@(posedge clk) disable iff (!rst_n) x_forward_q |-> w_valid_q);
+
+  a_forward_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid_q && match_x_d |=> x_forward_q);
+
+  // one outcome per op in W
+  a_done_is_w :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_sched_done_valid == (w_valid_q && !alu_occ[3].recheck));
+
+  a_rsp_or_park :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_sched_done_valid |-> alu_egress_rsp_valid != alu_sched_slot_ret);
+
+  a_rsp_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_egress_rsp_valid |-> alu_sched_done_valid && alu_egress_rsp_status == ST_OK);
+
+  a_park_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_sched_slot_ret |-> alu_store_watch_valid && alu_sync_evt_valid && alu_sync_evt_kind == EV_PARK
+                           && alu_store_watch == alu_occ[3].loc && alu_sync_evt_loc == alu_occ[3].loc);
+
+  a_watch_is_park :
+  assert property (@(posedge clk) disable iff (!rst_n) alu_store_watch_valid == alu_sched_slot_ret);
+
+  a_recheck_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_valid_q && alu_occ[3].recheck
+    |-> alu_sync_evt_valid && alu_sync_evt_kind == EV_RECHECK && !alu_egress_rsp_valid
+        && !alu_store_wr_valid && !alu_sched_slot_ret);
+
+  a_write_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_sync_evt_valid && alu_sync_evt_kind == EV_WRITE
+    |-> alu_store_wr_valid && alu_sync_evt_loc == alu_store_wr_loc);
+
+  // writes come from W only, never from a park or a recheck
+  a_write_from_w :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_store_wr_valid |-> w_valid_q && w_write_q && !w_park_q && alu_store_wr_loc == alu_occ[3].loc);
+
+endmodule
+
+bind fau_alu fau_alu_chk u_fau_alu_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .sched_alu_issue_valid(sched_alu_issue_valid),
+    .alu_sched_stall      (alu_sched_stall),
+    .alu_occ              (alu_occ),
+    .alu_store_rd_valid   (alu_store_rd_valid),
+    .alu_store_rd_bank    (alu_store_rd_addr.bank),
+    .store_alu_rd_gnt     (store_alu_rd_gnt),
+    .alu_store_wr_valid   (alu_store_wr_valid),
+    .alu_store_wr_bank    (alu_store_wr.addr.bank),
+    .alu_store_wr_loc     (alu_store_wr.loc),
+    .alu_store_watch_valid(alu_store_watch_valid),
+    .alu_store_watch      (alu_store_watch),
+    .alu_egress_rsp_valid (alu_egress_rsp_valid),
+    .alu_egress_rsp_status(alu_egress_rsp.status),
+    .alu_sched_slot_ret   (alu_sched_slot_ret),
+    .alu_sched_done_valid (alu_sched_done_valid),
+    .alu_sync_evt_valid   (alu_sync_evt_valid),
+    .alu_sync_evt_kind    (alu_sync_evt.kind),
+    .alu_sync_evt_loc     (alu_sync_evt.loc),
+    .d_valid_q            (d_valid_q),
+    .match_x_d            (match_x_d),
+    .match_w_d            (match_w_d),
+    .match_p_d            (match_p_d),
+    .x_forward_q          (x_forward_q),
+    .w_valid_q            (w_valid_q),
+    .w_write_q            (w_write_q),
+    .w_park_q             (w_park_q)
+);
