@@ -1,0 +1,178 @@
+module fau_ingress_chk
+  import fau_pkg::*;
+#(
+    localparam int unsigned CREDIT_W = $clog2(NUM_ENTRIES + 1)
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           ready,
+    input logic                           fau_fab_req_credit,
+    input logic                           a_valid_q,
+    input logic                           a_accept,
+    input logic                           a_drop,
+    input logic         [    ENTRY_W-1:0] alloc_entry,
+    input logic         [NUM_ENTRIES-1:0] free_q,
+    input logic         [   CREDIT_W-1:0] fab_credit_q,
+    input logic                           credit_d_q,
+    input logic         [   CREDIT_W-1:0] owed_q,
+    input logic         [   CREDIT_W-1:0] aq_count_q,
+    input logic                           aq_inflight_q,
+    input logic                           pf_push_ready,
+    input logic                           regs_ingress_hold,
+    input logic                           d_move,
+    input logic                           r_move,
+    input logic                           r_fail,
+    input logic                           sched_ingress_free_valid,
+    input logic         [    ENTRY_W-1:0] sched_ingress_free_entry,
+    input logic                           sched_ingress_merge_free_valid,
+    input logic         [    ENTRY_W-1:0] sched_ingress_merge_free_entry,
+    input logic                           own_free_valid,
+    input logic         [    ENTRY_W-1:0] own_free_entry,
+    input logic                           ingress_sched_disp_valid,
+    input fau_disp_t                      ingress_sched_disp,
+    input logic                           sched_ingress_disp_ready,
+    input logic                           ingress_sync_bar_valid,
+    input fau_bar_req_t                   ingress_sync_bar,
+    input logic                           sync_ingress_bar_ready,
+    input logic                           ingress_egress_rsp_valid,
+    input fau_rsp_t                       ingress_egress_rsp,
+    input logic                           egress_ingress_rsp_ready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // fabric protocol, the flit is dropped and logged
+  a_flit_has_credit :
+  assert property (a_valid_q |-> (fab_credit_q != '0))
+  else $warning("request flit without a credit");
+
+  // credit accounting
+  a_fab_credit_bound :
+  assert property (fab_credit_q <= CREDIT_W'(NUM_ENTRIES));
+
+  a_owed_bound :
+  assert property (owed_q <= CREDIT_W'(NUM_ENTRIES));
+
+  a_credit_balance :
+  assert property ($countones(free_q) == (32'(fab_credit_q) + 32'(credit_d_q) + 32'(owed_q)));
+
+  a_no_credit_while_not_ready :
+  assert property (!ready |-> !fau_fab_req_credit);
+
+  // allocation
+  a_alloc_free :
+  assert property (a_accept |-> free_q[alloc_entry]);
+
+  a_credit_has_entry :
+  assert property ((a_valid_q && (fab_credit_q != '0)) |-> a_accept);
+
+  a_arrival_queue_bound :
+  assert property (32'(aq_count_q) <= (NUM_ENTRIES - $countones(free_q)));
+
+  a_prefetch_room :
+  assert property (aq_inflight_q |-> pf_push_ready);
+
+  // frees
+  a_sched_free_in_use :
+  assert property (sched_ingress_free_valid |-> !free_q[sched_ingress_free_entry]);
+
+  a_merge_free_in_use :
+  assert property (sched_ingress_merge_free_valid |-> !free_q[sched_ingress_merge_free_entry]);
+
+  a_own_free_in_use :
+  assert property (own_free_valid |-> !free_q[own_free_entry]);
+
+  a_free_distinct_sched_merge :
+  assert property ((sched_ingress_free_valid && sched_ingress_merge_free_valid)
+                   |-> (sched_ingress_free_entry != sched_ingress_merge_free_entry));
+
+  a_free_distinct_sched_own :
+  assert property ((sched_ingress_free_valid && own_free_valid)
+                   |-> (sched_ingress_free_entry != own_free_entry));
+
+  a_free_distinct_merge_own :
+  assert property ((sched_ingress_merge_free_valid && own_free_valid)
+                   |-> (sched_ingress_merge_free_entry != own_free_entry));
+
+  // hold and log
+  a_hold_stops_compare :
+  assert property (regs_ingress_hold |-> !d_move);
+
+  a_log_single_source :
+  assert property (!(a_drop && r_move && r_fail));
+
+  // handshakes
+  a_disp_stable :
+  assert property ((ingress_sched_disp_valid && !sched_ingress_disp_ready)
+                   |=> (ingress_sched_disp_valid && $stable(
+      ingress_sched_disp
+  )));
+
+  a_bar_stable :
+  assert property ((ingress_sync_bar_valid && !sync_ingress_bar_ready)
+                   |=> (ingress_sync_bar_valid && $stable(
+      ingress_sync_bar
+  )));
+
+  a_rsp_stable :
+  assert property ((ingress_egress_rsp_valid && !egress_ingress_rsp_ready)
+                   |=> (ingress_egress_rsp_valid && $stable(
+      ingress_egress_rsp
+  )));
+
+  a_one_output :
+  assert property ($onehot0(
+      {ingress_sched_disp_valid, ingress_sync_bar_valid, ingress_egress_rsp_valid}
+  ));
+
+  a_rsp_is_error :
+  assert property (ingress_egress_rsp_valid
+                   |-> ((ingress_egress_rsp.status >= ST_ERR_ALIGN) && (ingress_egress_rsp.data == '0)));
+
+  a_bar_count_nonzero :
+  assert property (ingress_sync_bar_valid |-> (ingress_sync_bar.count != '0));
+
+  a_disp_not_barrier :
+  assert property (ingress_sched_disp_valid |-> (ingress_sched_disp.opcode != OP_BARRIER));
+
+endmodule
+
+bind fau_ingress fau_ingress_chk u_ingress_chk (
+    .clk                           (clk),
+    .rst_n                         (rst_n),
+    .ready                         (ready),
+    .fau_fab_req_credit            (fau_fab_req_credit),
+    .a_valid_q                     (a_valid_q),
+    .a_accept                      (a_accept),
+    .a_drop                        (a_drop),
+    .alloc_entry                   (alloc_entry),
+    .free_q                        (free_q),
+    .fab_credit_q                  (fab_credit_q),
+    .credit_d_q                    (credit_d_q),
+    .owed_q                        (owed_q),
+    .aq_count_q                    (aq_count_q),
+    .aq_inflight_q                 (aq_inflight_q),
+    .pf_push_ready                 (pf_push_ready),
+    .regs_ingress_hold             (regs_ingress_hold),
+    .d_move                        (d_move),
+    .r_move                        (r_move),
+    .r_fail                        (r_fail),
+    .sched_ingress_free_valid      (sched_ingress_free_valid),
+    .sched_ingress_free_entry      (sched_ingress_free_entry),
+    .sched_ingress_merge_free_valid(sched_ingress_merge_free_valid),
+    .sched_ingress_merge_free_entry(sched_ingress_merge_free_entry),
+    .own_free_valid                (own_free_valid),
+    .own_free_entry                (own_free_entry),
+    .ingress_sched_disp_valid      (ingress_sched_disp_valid),
+    .ingress_sched_disp            (ingress_sched_disp),
+    .sched_ingress_disp_ready      (sched_ingress_disp_ready),
+    .ingress_sync_bar_valid        (ingress_sync_bar_valid),
+    .ingress_sync_bar              (ingress_sync_bar),
+    .sync_ingress_bar_ready        (sync_ingress_bar_ready),
+    .ingress_egress_rsp_valid      (ingress_egress_rsp_valid),
+    .ingress_egress_rsp            (ingress_egress_rsp),
+    .egress_ingress_rsp_ready      (egress_ingress_rsp_ready)
+);
