@@ -1,0 +1,589 @@
+module fau_sync
+  import fau_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      ingress_sync_bar_valid,
+    input  fau_bar_req_t              ingress_sync_bar,
+    output logic                      sync_ingress_bar_ready,
+    input  logic                      alu_sync_evt_valid,
+    input  fau_sync_evt_t             alu_sync_evt,
+    input  logic                      store_sync_loss_valid,
+    input  fau_loc_t                  store_sync_loss,
+    input  logic                      regs_sync_bar_reset_valid,
+    input  logic          [BAR_W-1:0] regs_sync_bar_reset_id,
+    output logic                      sync_sched_recheck_valid,
+    output fau_issue_t                sync_sched_recheck,
+    input  logic                      sched_sync_recheck_ready,
+    output logic                      sync_sched_throttle,
+    output logic                      sync_egress_rsp_valid,
+    output fau_rsp_t                  sync_egress_rsp,
+    input  logic                      egress_sync_rsp_ready,
+    output logic                      sync_store_unwatch_valid,
+    output fau_loc_t                  sync_store_unwatch
+);
+
+  localparam int unsigned KEY_W = $bits(fau_loc_t);
+  localparam int unsigned EVQ_DEPTH = 16;
+  localparam int unsigned EVQ_THROTTLE = 6;
+  localparam int unsigned RSP_DEPTH = 4;
+  localparam int unsigned RSP_CNT_W = $clog2(RSP_DEPTH + 1);
+  localparam int unsigned RECHECK_DEPTH = 3;
+  localparam int unsigned RECHECK_CNT_W = $clog2(RECHECK_DEPTH + 1);
+  localparam int unsigned PAYLOAD_RAM_W = 128;
+
+  typedef enum logic [1:0] {
+    ANS_RECHECK = 2'd0,
+    ANS_TIMEOUT = 2'd1,
+    ANS_ABORTED = 2'd2,
+    ANS_RELEASE = 2'd3
+  } answer_e;
+
+  typedef enum logic [1:0] {
+    READ_NONE    = 2'd0,
+    READ_WAKE    = 2'd1,
+    READ_ANSWER  = 2'd2,
+    READ_RECHECK = 2'd3
+  } read_e;
+
+  typedef struct packed {
+    logic             valid;
+    logic             barrier;
+    logic             timed;
+    logic [KEY_W-1:0] key;
+    logic             pending;
+    logic             inflight;
+    logic             expired;
+    logic             lost;
+    logic             answer;
+    answer_e          code;
+  } entry_t;
+
+  typedef struct packed {
+    logic [RID_W-1:0]     rid;
+    logic [TAG_W-1:0]     tag;
+    logic [63:0]          cmp;
+    logic [5:0]           offset;
+    fau_size_e            size;
+    logic [BAR_GEN_W-1:0] gen;
+  } payload_t;
+
+  localparam int unsigned PAYLOAD_PAD_W = PAYLOAD_RAM_W - $bits(payload_t);
+
+  entry_t                            table_q              [NUM_WAITERS];
+  entry_t                            table_d              [NUM_WAITERS];
+  logic          [  NUM_WAITERS-1:0] entry_valid;
+  logic          [  NUM_WAITERS-1:0] entry_answer;
+  logic          [  NUM_WAITERS-1:0] entry_inflight;
+  logic          [  NUM_WAITERS-1:0] recheck_req;
+  logic          [  NUM_WAITERS-1:0] loc_match;
+  logic          [  NUM_WAITERS-1:0] abort_hit;
+  logic          [  NUM_WAITERS-1:0] release_hit;
+  logic          [  NUM_WAITERS-1:0] unwatch_match;
+
+  // event queue
+  logic                              evq_head_valid;
+  logic                              evq_head_loss;
+  fau_sync_evt_t                     evq_head;
+  logic                              evq_pop;
+  logic                              evq_park_hit;
+
+  // free entry, recheck and answer candidates
+  logic                              free_valid_q;
+  logic          [     WAITER_W-1:0] free_idx_q;
+  logic                              recheck_cand_valid_q;
+  logic          [     WAITER_W-1:0] recheck_cand_idx_q;
+  logic                              answer_cand_valid_q;
+  logic          [     WAITER_W-1:0] answer_cand_idx_q;
+
+  // sweep
+  logic                              sweep_valid_q;
+  logic          [     WAITER_W-1:0] sweep_waiter_q;
+  logic                              sweep_expired;
+  logic                              park_allowed;
+  logic                              sweep_hit;
+  logic                              sweep_prio_valid_q;
+  logic          [     WAITER_W-1:0] sweep_prio_idx_q;
+
+  // barrier decision
+  logic                              bar_err;
+  logic                              bar_last;
+  logic                              bar_park;
+  logic          [    BAR_GEN_W-1:0] bar_gen;
+
+  // per-cycle slot decisions
+  logic                              lane_free;
+  logic                              ev_park;
+  logic                              ev_write;
+  logic                              ev_recheck;
+  logic                              ev_loss;
+  logic                              ev_wake;
+  logic                              ev_retry;
+  logic                              ev_go;
+  logic                              ev_ram;
+  logic                              ev_lane;
+  logic                              bar_go;
+  logic                              bar_ram;
+  logic                              bar_lane;
+  logic                              answer_req;
+  logic          [     WAITER_W-1:0] answer_idx;
+  logic                              answer_ok;
+  logic                              answer_slot;
+  logic                              answer_go;
+  logic                              recheck_ok;
+  logic                              recheck_credit;
+  logic                              recheck_go;
+  logic                              alloc_go;
+  logic                              free_go;
+  logic          [     WAITER_W-1:0] free_entry;
+
+  // payload ram port
+  logic                              ram_ce;
+  logic                              ram_we;
+  logic          [     WAITER_W-1:0] ram_addr;
+  payload_t                          ram_wpayload;
+  logic          [PAYLOAD_RAM_W-1:0] ram_wdata;
+  // pad bits above the payload are written as zero and never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [PAYLOAD_RAM_W-1:0] ram_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  payload_t                          ram_rpayload;
+
+  // read stage
+  read_e                             read_kind_q;
+  logic          [     WAITER_W-1:0] read_idx_q;
+  logic          [        KEY_W-1:0] read_key_q;
+  answer_e                           read_code_q;
+  logic          [             63:0] read_value_q;
+  logic                              imm_valid_q;
+  fau_rsp_t                          imm_rsp_q;
+  fau_rsp_t                          imm_rsp_d;
+  logic                              lane_q;
+  fau_rsp_t                          rsp_push;
+  logic          [             63:0] wake_value;
+  fau_issue_t                        recheck_push;
+  logic                              recheck_push_valid;
+
+  // output queues
+  logic          [    RSP_CNT_W-1:0] rsp_count;
+  logic          [RECHECK_CNT_W-1:0] recheck_count;
+
+  // read only by the checker, the credits guarantee room
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              rsp_push_ready;
+  logic                              recheck_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // unwatch check
+  logic                              unwatch_check_q;
+  logic          [        KEY_W-1:0] unwatch_loc_q;
+  logic                              unwatch_alu_park;
+
+  fau_sync_evq #(
+      .DEPTH      (EVQ_DEPTH),
+      .THROTTLE_AT(EVQ_THROTTLE)
+  ) u_evq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .alu_evt_valid (alu_sync_evt_valid),
+      .alu_evt       (alu_sync_evt),
+      .loss_valid    (store_sync_loss_valid),
+      .loss_loc      (store_sync_loss),
+      .head_valid    (evq_head_valid),
+      .head_loss     (evq_head_loss),
+      .head_evt      (evq_head),
+      .pop           (evq_pop),
+      .park_query_loc(unwatch_loc_q),
+      .park_query_hit(evq_park_hit),
+      .throttle      (sync_sched_throttle)
+  );
+
+  fau_sync_barrier u_barrier (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .arrive_valid(bar_go),
+      .arrive_id   (ingress_sync_bar.id),
+      .arrive_count(ingress_sync_bar.count),
+      .table_full  (!free_valid_q),
+      .reset_valid (regs_sync_bar_reset_valid),
+      .reset_id    (regs_sync_bar_reset_id),
+      .result_err  (bar_err),
+      .result_last (bar_last),
+      .result_park (bar_park),
+      .result_gen  (bar_gen)
+  );
+
+  fau_sync_sweep u_sweep (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .park_valid    (ev_go && ev_park && free_valid_q),
+      .park_waiter   (free_idx_q),
+      .park_timeout  (evq_head.timeout),
+      .park_allowed  (park_allowed),
+      .sweep_valid_q (sweep_valid_q),
+      .sweep_waiter_q(sweep_waiter_q),
+      .sweep_expired (sweep_expired)
+  );
+
+  // entry vectors
+  always_comb begin
+    for (int i = 0; i < NUM_WAITERS; i++) begin
+      entry_valid[i] = table_q[i].valid;
+      entry_answer[i] = table_q[i].answer;
+      entry_inflight[i] = table_q[i].inflight;
+      recheck_req[i]    = table_q[i].valid && !table_q[i].barrier && table_q[i].pending &&
+                          !entry_inflight[i] && !table_q[i].answer;
+      loc_match[i]      = table_q[i].valid && !table_q[i].barrier && !table_q[i].answer &&
+                          (table_q[i].key == evq_head.loc);
+      abort_hit[i]      = regs_sync_bar_reset_valid && table_q[i].valid && table_q[i].barrier &&
+                          !table_q[i].answer &&
+                          (table_q[i].key == KEY_W'(regs_sync_bar_reset_id));
+      release_hit[i]    = bar_go && bar_last && table_q[i].valid && table_q[i].barrier &&
+                          !table_q[i].answer && !abort_hit[i] &&
+                          (table_q[i].key == KEY_W'(ingress_sync_bar.id));
+      unwatch_match[i]  = table_q[i].valid && !table_q[i].barrier &&
+                          (table_q[i].key == unwatch_loc_q);
+    end
+  end
+
+  fau_sync_pick #(
+      .N          (NUM_WAITERS),
+      .ROUND_ROBIN(1'b0)
+  ) u_free_pick (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (~entry_valid),
+      .drop_valid  (alloc_go),
+      .drop_idx    (free_idx_q),
+      .used        (alloc_go),
+      .pick_valid_q(free_valid_q),
+      .pick_idx_q  (free_idx_q)
+  );
+
+  fau_sync_pick #(
+      .N          (NUM_WAITERS),
+      .ROUND_ROBIN(1'b1)
+  ) u_recheck_pick (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (recheck_req),
+      .drop_valid  (recheck_go),
+      .drop_idx    (recheck_cand_idx_q),
+      .used        (recheck_go),
+      .pick_valid_q(recheck_cand_valid_q),
+      .pick_idx_q  (recheck_cand_idx_q)
+  );
+
+  fau_sync_pick #(
+      .N          (NUM_WAITERS),
+      .ROUND_ROBIN(1'b1)
+  ) u_answer_pick (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (entry_answer),
+      .drop_valid  (answer_go),
+      .drop_idx    (answer_idx),
+      .used        (answer_go && !sweep_prio_valid_q),
+      .pick_valid_q(answer_cand_valid_q),
+      .pick_idx_q  (answer_cand_idx_q)
+  );
+
+  // slot arbitration: answers, then events, then barrier arrivals, then rechecks
+  assign lane_free = (RSP_CNT_W'(rsp_count) + RSP_CNT_W'(lane_q)) < RSP_CNT_W'(RSP_DEPTH);
+
+  always_comb begin
+    answer_req = sweep_prio_valid_q || answer_cand_valid_q;
+    answer_idx = sweep_prio_valid_q ? sweep_prio_idx_q : answer_cand_idx_q;
+    answer_ok = table_q[answer_idx].valid && table_q[answer_idx].answer;
+    answer_slot = lane_free;
+    answer_go = answer_req && answer_ok && answer_slot;
+
+    ev_park = evq_head_valid && !evq_head_loss && (evq_head.kind == EV_PARK);
+    ev_write = evq_head_valid && !evq_head_loss && (evq_head.kind == EV_WRITE);
+    ev_recheck = evq_head_valid && !evq_head_loss && (evq_head.kind == EV_RECHECK);
+    ev_loss = evq_head_valid && evq_head_loss;
+    ev_wake = ev_recheck && evq_head.differs && !table_q[evq_head.waiter].lost;
+    ev_retry = ev_park && !free_valid_q;
+    ev_go      = evq_head_valid && !((ev_wake || ev_retry) && (answer_go || !lane_free)) &&
+                 !(ev_park && free_valid_q && (answer_go || !park_allowed));
+    ev_ram = ev_go && (ev_wake || (ev_park && free_valid_q));
+    ev_lane = ev_go && (ev_wake || ev_retry);
+    evq_pop = ev_go;
+
+    // ready must not depend on valid, so it does not look at the arrival itself
+    sync_ingress_bar_ready = !answer_go && !ev_ram && !ev_lane && lane_free;
+    bar_go = ingress_sync_bar_valid && sync_ingress_bar_ready;
+    bar_ram = bar_go && bar_park;
+    bar_lane = bar_go && !bar_park;
+
+    recheck_credit = (RECHECK_CNT_W'(recheck_count) +
+                      RECHECK_CNT_W'(read_kind_q == READ_RECHECK)) <
+                     RECHECK_CNT_W'(RECHECK_DEPTH);
+    recheck_ok = recheck_req[recheck_cand_idx_q];
+    recheck_go     = recheck_cand_valid_q && recheck_ok && recheck_credit &&
+                     !ev_ram && !bar_ram && !answer_go;
+
+    alloc_go = (ev_go && ev_park && free_valid_q) || bar_ram;
+    free_go = (ev_go && ev_wake) || answer_go;
+    free_entry = answer_go ? answer_idx : evq_head.waiter;
+  end
+
+  assign sweep_hit = sweep_valid_q && sweep_expired && table_q[sweep_waiter_q].valid &&
+                     !table_q[sweep_waiter_q].barrier && table_q[sweep_waiter_q].timed;
+
+  // entry next state, applied in the order the steps are listed
+  always_comb begin
+    for (int i = 0; i < NUM_WAITERS; i++) begin
+      table_d[i] = table_q[i];
+
+      // allocate
+      if (alloc_go && (free_idx_q == WAITER_W'(i))) begin
+        table_d[i]         = '0;
+        table_d[i].valid   = 1'b1;
+        table_d[i].barrier = bar_ram;
+        table_d[i].timed   = !bar_ram && (evq_head.timeout != '0);
+        table_d[i].key     = bar_ram ? KEY_W'(ingress_sync_bar.id) : evq_head.loc;
+      end
+
+      // recheck issue
+      if (recheck_go && (recheck_cand_idx_q == WAITER_W'(i))) begin
+        table_d[i].inflight = 1'b1;
+        table_d[i].pending  = 1'b0;
+      end
+
+      // events
+      if (ev_go && ev_write && loc_match[i]) table_d[i].pending = 1'b1;
+      if (ev_go && ev_loss && loc_match[i]) begin
+        if (table_d[i].inflight) begin
+          table_d[i].lost = 1'b1;
+        end else begin
+          table_d[i].answer  = 1'b1;
+          table_d[i].code    = ANS_RECHECK;
+          table_d[i].pending = 1'b0;
+        end
+      end
+      if (ev_go && ev_recheck && (evq_head.waiter == WAITER_W'(i)) && table_q[i].inflight) begin
+        table_d[i].inflight = 1'b0;
+        if (table_q[i].lost) begin
+          table_d[i].answer  = 1'b1;
+          table_d[i].code    = ANS_RECHECK;
+          table_d[i].pending = 1'b0;
+        end else if (!evq_head.differs && table_q[i].expired) begin
+          table_d[i].answer  = 1'b1;
+          table_d[i].code    = ANS_TIMEOUT;
+          table_d[i].pending = 1'b0;
+        end
+      end
+
+      // time-out; an entry with a recheck in flight only records it
+      if (sweep_hit && (sweep_waiter_q == WAITER_W'(i)) && !table_d[i].answer) begin
+        if (table_d[i].inflight) begin
+          table_d[i].expired = 1'b1;
+        end else begin
+          table_d[i].answer  = 1'b1;
+          table_d[i].code    = ANS_TIMEOUT;
+          table_d[i].pending = 1'b0;
+        end
+      end
+
+      // barrier reset and release
+      if (abort_hit[i]) begin
+        table_d[i].answer = 1'b1;
+        table_d[i].code   = ANS_ABORTED;
+      end
+      if (release_hit[i]) begin
+        table_d[i].answer = 1'b1;
+        table_d[i].code   = ANS_RELEASE;
+      end
+
+      // free
+      if (free_go && (free_entry == WAITER_W'(i))) table_d[i] = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_WAITERS; i++) table_q[i] <= '0;
+    end else begin
+      for (int i = 0; i < NUM_WAITERS; i++) table_q[i] <= table_d[i];
+    end
+  end
+
+  // sweep answers jump the round-robin to keep the time-out bound
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_prio_valid_q <= 1'b0;
+      sweep_prio_idx_q   <= '0;
+    end else begin
+      if (sweep_prio_valid_q && (answer_go || !answer_ok)) begin
+        sweep_prio_valid_q <= 1'b0;
+      end else if (!sweep_prio_valid_q && sweep_hit) begin
+        sweep_prio_valid_q <= 1'b1;
+        sweep_prio_idx_q   <= sweep_waiter_q;
+      end
+    end
+  end
+
+  // payload ram
+  always_comb begin
+    ram_wpayload = '0;
+    if (bar_ram) begin
+      ram_wpayload.rid = ingress_sync_bar.rid;
+      ram_wpayload.tag = ingress_sync_bar.tag;
+      ram_wpayload.gen = bar_gen;
+    end else begin
+      ram_wpayload.rid    = evq_head.rid;
+      ram_wpayload.tag    = evq_head.tag;
+      ram_wpayload.cmp    = evq_head.value;
+      ram_wpayload.offset = evq_head.offset;
+      ram_wpayload.size   = evq_head.size;
+    end
+    ram_wdata = {PAYLOAD_PAD_W'(0), ram_wpayload};
+
+    ram_we = alloc_go;
+    ram_ce = alloc_go || free_go || recheck_go;
+    if (alloc_go) ram_addr = free_idx_q;
+    else if (free_go) ram_addr = free_entry;
+    else ram_addr = recheck_cand_idx_q;
+  end
+
+  fau_ram_1p #(
+      .DEPTH(NUM_WAITERS),
+      .WIDTH(PAYLOAD_RAM_W)
+  ) u_payload_ram (
+      .clk  (clk),
+      .ce   (ram_ce),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  assign ram_rpayload = payload_t'(ram_rdata[$bits(payload_t)-1:0]);
+
+  // immediate responses
+  always_comb begin
+    imm_rsp_d        = '0;
+    imm_rsp_d.rid    = ev_lane ? evq_head.rid : ingress_sync_bar.rid;
+    imm_rsp_d.tag    = ev_lane ? evq_head.tag : ingress_sync_bar.tag;
+    imm_rsp_d.status = ST_RETRY;
+    if (!ev_lane && bar_err) imm_rsp_d.status = ST_ERR_BARRIER;
+    if (!ev_lane && bar_last) begin
+      imm_rsp_d.status = ST_OK;
+      imm_rsp_d.data   = OPND_W'(bar_gen);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_kind_q <= READ_NONE;
+      imm_valid_q <= 1'b0;
+      lane_q      <= 1'b0;
+    end else begin
+      if (ev_go && ev_wake) read_kind_q <= READ_WAKE;
+      else if (answer_go) read_kind_q <= READ_ANSWER;
+      else if (recheck_go) read_kind_q <= READ_RECHECK;
+      else read_kind_q <= READ_NONE;
+      imm_valid_q <= (ev_lane && ev_retry) || bar_lane;
+      lane_q      <= ev_lane || bar_lane || answer_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_go || recheck_go) begin
+      read_idx_q   <= ram_addr;
+      read_key_q   <= table_q[ram_addr].key;
+      read_code_q  <= table_q[ram_addr].code;
+      read_value_q <= evq_head.value;
+    end
+    if (ev_lane || bar_lane) imm_rsp_q <= imm_rsp_d;
+  end
+
+  always_comb begin
+    wake_value = read_value_q;
+    if (ram_rpayload.size == SZ_W) wake_value[63:32] = '0;
+
+    rsp_push     = '0;
+    rsp_push.rid = ram_rpayload.rid;
+    rsp_push.tag = ram_rpayload.tag;
+    if (imm_valid_q) begin
+      rsp_push = imm_rsp_q;
+    end else if (read_kind_q == READ_WAKE) begin
+      rsp_push.status = ST_OK;
+      rsp_push.data   = OPND_W'(wake_value);
+    end else begin
+      unique case (read_code_q)
+        ANS_RECHECK: rsp_push.status = ST_RECHECK;
+        ANS_TIMEOUT: rsp_push.status = ST_TIMEOUT;
+        ANS_ABORTED: rsp_push.status = ST_ABORTED;
+        ANS_RELEASE: begin
+          rsp_push.status = ST_OK;
+          rsp_push.data   = OPND_W'(ram_rpayload.gen);
+        end
+        default: rsp_push.status = ST_OK;
+      endcase
+    end
+  end
+
+  fau_fifo #(
+      .DEPTH(RSP_DEPTH),
+      .WIDTH($bits(fau_rsp_t))
+  ) u_rsp_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(lane_q),
+      .push_ready(rsp_push_ready),
+      .push_data (rsp_push),
+      .pop_valid (sync_egress_rsp_valid),
+      .pop_ready (egress_sync_rsp_ready),
+      .pop_data  (sync_egress_rsp),
+      .count     (rsp_count)
+  );
+
+  // recheck issue
+  always_comb begin
+    recheck_push          = '0;
+    recheck_push.recheck  = 1'b1;
+    recheck_push.loc      = fau_loc_t'(read_key_q);
+    recheck_push.wordpair = ram_rpayload.offset[5:4];
+    recheck_push.waiter   = read_idx_q;
+    recheck_push.size     = ram_rpayload.size;
+    recheck_push.offset   = ram_rpayload.offset;
+    recheck_push.cmp      = ram_rpayload.cmp;
+  end
+
+  assign recheck_push_valid = (read_kind_q == READ_RECHECK);
+
+  fau_fifo #(
+      .DEPTH(RECHECK_DEPTH),
+      .WIDTH($bits(fau_issue_t))
+  ) u_recheck_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(recheck_push_valid),
+      .push_ready(recheck_push_ready),
+      .push_data (recheck_push),
+      .pop_valid (sync_sched_recheck_valid),
+      .pop_ready (sched_sync_recheck_ready),
+      .pop_data  (sync_sched_recheck),
+      .count     (recheck_count)
+  );
+
+  // unwatch once no waiter or queued park is left on the line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unwatch_check_q <= 1'b0;
+      unwatch_loc_q   <= '0;
+    end else begin
+      unwatch_check_q <= free_go && !table_q[free_entry].barrier;
+      if (free_go) unwatch_loc_q <= table_q[free_entry].key;
+    end
+  end
+
+  assign unwatch_alu_park = alu_sync_evt_valid && (alu_sync_evt.kind == EV_PARK) &&
+                            (alu_sync_evt.loc == fau_loc_t'(unwatch_loc_q));
+  assign sync_store_unwatch_valid = unwatch_check_q && (unwatch_match == '0) && !evq_park_hit &&
+                                    !unwatch_alu_park;
+  assign sync_store_unwatch = fau_loc_t'(unwatch_loc_q);
+
+endmodule
