@@ -1,0 +1,175 @@
+// the checker reads a few fields of the wide bus structs
+/* verilator lint_off UNUSEDSIGNAL */
+module fau_store_chk
+  import fau_pkg::*;
+(
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    sched_store_lookup_valid,
+    input fau_lookup_t                             sched_store_lookup,
+    input logic                                    store_sched_lookup_res_valid,
+    input fau_lookup_res_t                         store_sched_lookup_res,
+    input logic                                    sched_store_snoop_valid,
+    input logic                                    snoop_busy,
+    input fau_alu_occ_t    [   ALU_OCC_STAGES-1:0] alu_occ,
+    input logic                                    alu_store_rd_valid,
+    input fau_bank_addr_t                          alu_store_rd_addr,
+    input logic                                    store_alu_rd_gnt,
+    input logic                                    alu_store_wr_valid,
+    input fau_bank_wr_t                            alu_store_wr,
+    input logic            [        NUM_BANKS-1:0] snp_req,
+    input logic            [        NUM_BANKS-1:0] snp_gnt,
+    input logic            [        NUM_BANKS-1:0] fill_gnt,
+    input logic            [        NUM_BANKS-1:0] wb_gnt,
+    input logic                                    victim_valid,
+    input fau_loc_t                                victim_loc,
+    input logic                                    fill_start,
+    input logic                                    install_pend,
+    input logic            [$clog2(NUM_LTE+1)-1:0] queue_count,
+    input logic                                    agent_store_fill_valid,
+    input logic                                    store_agent_fill_ready,
+    input logic                                    store_agent_wb_valid,
+    input fau_wb_t                                 store_agent_wb,
+    input logic                                    agent_store_wb_ready,
+    input logic                                    store_agent_snp_valid,
+    input fau_line_beat_t                          store_agent_snp,
+    input logic                                    agent_store_snp_ready
+);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [NUM_BANKS-1:0] alu_wr_bank;
+  logic [NUM_BANKS-1:0] alu_rd_bank;
+  logic                 victim_held;
+
+  always_comb begin
+    alu_wr_bank = '0;
+    alu_rd_bank = '0;
+    if (alu_store_wr_valid) alu_wr_bank[alu_store_wr.addr.bank] = 1'b1;
+    if (store_alu_rd_gnt) alu_rd_bank[alu_store_rd_addr.bank] = 1'b1;
+    victim_held = 1'b0;
+    for (int s = 0; s < ALU_OCC_STAGES; s++) begin
+      if (alu_occ[s].valid && alu_occ[s].loc == victim_loc) victim_held = 1'b1;
+    end
+  end
+
+  // tag pipeline
+  a_lookup_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_store_lookup_valid |-> ##3 store_sched_lookup_res_valid);
+
+  a_lookup_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_store_lookup_valid |-> ##3 (store_sched_lookup_res.lte == $past(
+      sched_store_lookup.lte, 3
+  ) && store_sched_lookup_res.kind == $past(
+      sched_store_lookup.kind, 3
+  )));
+
+  a_result_has_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) store_sched_lookup_res_valid |-> $past(
+      sched_store_lookup_valid, 3
+  ));
+
+  a_result_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_sched_lookup_res_valid |-> !(store_sched_lookup_res.hit && store_sched_lookup_res.no_way)
+                                     && !(store_sched_lookup_res.hit && store_sched_lookup_res.evicting)
+                                     && (store_sched_lookup_res.hit || !store_sched_lookup_res.partial));
+
+  a_merge_only_on_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_sched_lookup_res_valid && store_sched_lookup_res.merged
+    |-> store_sched_lookup_res.kind == LK_MERGE && store_sched_lookup_res.hit
+        && store_sched_lookup_res.partial);
+
+  a_victim_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) victim_valid |-> !victim_held);
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= ($clog2(
+      NUM_LTE + 1
+  ))'(NUM_LTE));
+
+  // banks, one access each per cycle
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    a_one_access :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {alu_wr_bank[b], snp_gnt[b], alu_rd_bank[b], fill_gnt[b], wb_gnt[b]}
+    ));
+  end
+
+  a_rd_gnt_needs_rd :
+  assert property (@(posedge clk) disable iff (!rst_n) store_alu_rd_gnt |-> alu_store_rd_valid);
+
+  a_rd_gnt_yields_to_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_alu_rd_gnt |-> !snp_req[alu_store_rd_addr.bank]);
+
+  // landing buffer and outbound path
+  a_fill_after_readout :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_start |-> !install_pend);
+
+  a_one_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_store_snoop_valid |-> !snoop_busy);
+
+  a_wb_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_agent_wb_valid && !agent_store_wb_ready |=> store_agent_wb_valid && $stable(
+      store_agent_wb
+  ));
+
+  a_wb_beats_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_agent_wb_valid && agent_store_wb_ready && !store_agent_wb.beat
+    |=> store_agent_wb_valid && store_agent_wb.beat);
+
+  a_snp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_agent_snp_valid && !agent_store_snp_ready |=> store_agent_snp_valid && $stable(
+      store_agent_snp
+  ));
+
+  a_snp_beats_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_agent_snp_valid && agent_store_snp_ready && !store_agent_snp.beat
+    |=> store_agent_snp_valid && store_agent_snp.beat);
+
+  c_fill_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    agent_store_fill_valid && !store_agent_fill_ready);
+
+endmodule
+
+bind fau_store fau_store_chk u_fau_store_chk (
+    .clk                         (clk),
+    .rst_n                       (rst_n),
+    .sched_store_lookup_valid    (sched_store_lookup_valid),
+    .sched_store_lookup          (sched_store_lookup),
+    .store_sched_lookup_res_valid(store_sched_lookup_res_valid),
+    .store_sched_lookup_res      (store_sched_lookup_res),
+    .sched_store_snoop_valid     (sched_store_snoop_valid),
+    .snoop_busy                  (u_out.snp_busy_q || u_out.snp_full_q),
+    .alu_occ                     (alu_occ),
+    .alu_store_rd_valid          (alu_store_rd_valid),
+    .alu_store_rd_addr           (alu_store_rd_addr),
+    .store_alu_rd_gnt            (store_alu_rd_gnt),
+    .alu_store_wr_valid          (alu_store_wr_valid),
+    .alu_store_wr                (alu_store_wr),
+    .snp_req                     (snp_req),
+    .snp_gnt                     (snp_gnt),
+    .fill_gnt                    (fill_gnt),
+    .wb_gnt                      (wb_gnt),
+    .victim_valid                (victim_valid),
+    .victim_loc                  (victim_loc),
+    .fill_start                  (u_fill.start),
+    .install_pend                (pend),
+    .queue_count                 (u_out.queue_count_q),
+    .agent_store_fill_valid      (agent_store_fill_valid),
+    .store_agent_fill_ready      (store_agent_fill_ready),
+    .store_agent_wb_valid        (store_agent_wb_valid),
+    .store_agent_wb              (store_agent_wb),
+    .agent_store_wb_ready        (agent_store_wb_ready),
+    .store_agent_snp_valid       (store_agent_snp_valid),
+    .store_agent_snp             (store_agent_snp),
+    .agent_store_snp_ready       (agent_store_snp_ready)
+);

@@ -1,0 +1,366 @@
+module fau_store_out
+  import fau_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                          victim_valid,
+    input fau_loc_t                      victim_loc,
+    input logic         [LINE_TAG_W-1:0] victim_tag,
+    input logic                          release_valid,
+    input fau_lte_loc_t                  release_req,
+    input logic         [LINE_TAG_W-1:0] release_tag,
+    input logic                          snoop_valid,
+    input fau_loc_t                      snoop_loc,
+
+    output fau_loc_t dirty_loc,
+    input  logic     dirty,
+
+    output logic [ NUM_BANKS-1:0]            snp_req,
+    output logic [BANK_ROW_W-1:0]            snp_row,
+    input  logic [ NUM_BANKS-1:0]            snp_gnt,
+    output logic [ NUM_BANKS-1:0]            wb_req,
+    output logic [BANK_ROW_W-1:0]            wb_row,
+    input  logic [ NUM_BANKS-1:0]            wb_gnt,
+    input  logic [ NUM_BANKS-1:0][ROW_W-1:0] bank_rdata,
+
+    output fau_loc_t partial_wb_loc,
+    input logic [2*BEAT_W-1:0] partial_wb_acc,
+    input logic [7:0] partial_wb_split,
+    output fau_loc_t partial_snp_loc,
+    input logic [2*BEAT_W-1:0] partial_snp_acc,
+    input logic [7:0] partial_snp_split,
+    input logic fold_busy,
+    input fau_loc_t fold_busy_loc,
+    output logic snp_readout,
+
+    input logic     install_valid,
+    input fau_loc_t install_loc,
+
+    output logic     readout_valid,
+    output fau_loc_t readout_loc,
+    output logic     wb_inval_valid,
+    output fau_loc_t wb_inval_loc,
+    output logic     snp_inval_valid,
+    output fau_loc_t snp_inval_loc,
+
+    output logic           wb_valid,
+    output fau_wb_t        wb,
+    input  logic           wb_ready,
+    output logic           snp_valid,
+    output fau_line_beat_t snp,
+    input  logic           snp_ready,
+
+    output logic                 loss_valid,
+    output fau_loc_t             loss_loc,
+    output logic                 snoop_done,
+    output logic                 release_done_valid,
+    output logic     [LTE_W-1:0] release_done_lte
+);
+
+  localparam int unsigned WORDPAIRS = 4;
+  localparam int unsigned LINE_BITS = 2 * BEAT_W;
+  localparam int unsigned QUEUE_DEPTH = NUM_LTE;
+  localparam int unsigned QPTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned SLOTS = 2;
+
+  typedef struct packed {
+    logic                  rel;
+    logic [LTE_W-1:0]      lte;
+    fau_loc_t              loc;
+    logic [LINE_TAG_W-1:0] tag;
+  } out_req_t;
+
+  typedef struct packed {
+    out_req_t req;
+    logic     dirty;
+    logic     owns;
+  } wb_hdr_t;
+
+  function automatic logic [BANK_ROW_W-1:0] row_of(fau_loc_t loc);
+    return {loc.set[SET_W-1:1], loc.way};
+  endfunction
+
+  function automatic logic [BANK_W-1:0] bank_of(fau_loc_t loc, logic [1:0] wordpair);
+    return fau_bank_of(loc, wordpair).bank;
+  endfunction
+
+  // outbound queue, victim and release can arrive in one cycle
+  out_req_t                queue_q       [QUEUE_DEPTH];
+  logic     [  QPTR_W-1:0] queue_wr_q;
+  logic     [  QPTR_W-1:0] queue_rd_q;
+  logic     [QCOUNT_W-1:0] queue_count_q;
+  logic                    queue_pop;
+  out_req_t                victim_entry;
+  out_req_t                release_entry;
+  out_req_t                queue_head;
+
+  assign victim_entry = '{rel: 1'b0, lte: '0, loc: victim_loc, tag: victim_tag};
+  assign release_entry = '{
+          rel: 1'b1,
+          lte: release_req.lte,
+          loc: release_req.loc,
+          tag: release_tag
+      };
+  assign queue_head = queue_q[queue_rd_q];
+
+  always_ff @(posedge clk) begin
+    if (victim_valid) queue_q[queue_wr_q] <= victim_entry;
+    if (release_valid) queue_q[queue_wr_q+QPTR_W'(victim_valid)] <= release_entry;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_wr_q    <= '0;
+      queue_rd_q    <= '0;
+      queue_count_q <= '0;
+    end else begin
+      queue_wr_q <= queue_wr_q + QPTR_W'(victim_valid) + QPTR_W'(release_valid);
+      queue_rd_q <= queue_rd_q + QPTR_W'(queue_pop);
+      queue_count_q <= queue_count_q + QCOUNT_W'(victim_valid) + QCOUNT_W'(release_valid)
+                     - QCOUNT_W'(queue_pop);
+    end
+  end
+
+  // write-back read engine
+  logic                     rd_busy_q;
+  logic     [WORDPAIRS-1:0] rd_need_q;
+  logic     [WORDPAIRS-1:0] rd_got_q;
+  out_req_t                 rd_req_q;
+  logic                     rd_dirty_q;
+  logic     [WORDPAIRS-1:0] rd_granted;
+  logic                     rd_complete;
+  logic                     rd_summed_q;
+  logic                     rd_sum;
+
+  // write-back buffer
+  logic     [    SLOTS-1:0] wb_full_q;
+  logic                     wb_wr_q;
+  logic                     wb_rd_q;
+  logic                     wb_beat_q;
+  wb_hdr_t                  wb_hdr_q      [    SLOTS];
+  logic     [LINE_BITS-1:0] wb_data_q     [    SLOTS];
+  logic                     wb_accept;
+
+  // snoop engine
+  logic                     snp_busy_q;
+  logic                     snp_full_q;
+  logic                     snp_beat_q;
+  logic                     snp_owns_q;
+  logic     [WORDPAIRS-1:0] snp_need_q;
+  logic     [WORDPAIRS-1:0] snp_got_q;
+  fau_loc_t                 snp_loc_q;
+  logic     [LINE_BITS-1:0] snp_data_q;
+  logic     [WORDPAIRS-1:0] snp_granted;
+  logic                     snp_complete;
+  logic                     snp_summed_q;
+  logic                     snp_sum_now;
+  logic                     snp_accept;
+
+  logic                     snp_fold_wait;
+  logic     [    ROW_W-1:0] wb_sum        [WORDPAIRS];
+  logic     [    ROW_W-1:0] snp_sum       [WORDPAIRS];
+
+  // fold adders on the outbound path
+  assign partial_wb_loc  = rd_req_q.loc;
+  assign partial_snp_loc = snp_loc_q;
+
+  for (genvar wp = 0; wp < WORDPAIRS; wp++) begin : g_fold_add
+    fau_store_fold_add u_wb_add (
+        .row  (wb_data_q[wb_wr_q][wp*ROW_W+:ROW_W]),
+        .acc  (partial_wb_acc[wp*ROW_W+:ROW_W]),
+        .split(partial_wb_split[2*wp+:2]),
+        .sum  (wb_sum[wp])
+    );
+
+    fau_store_fold_add u_snp_add (
+        .row  (snp_data_q[wp*ROW_W+:ROW_W]),
+        .acc  (partial_snp_acc[wp*ROW_W+:ROW_W]),
+        .split(partial_snp_split[2*wp+:2]),
+        .sum  (snp_sum[wp])
+    );
+  end
+
+  // a line waits while the fold engine writes its rows
+  assign queue_pop = !rd_busy_q && (queue_count_q != '0) && !wb_full_q[wb_wr_q]
+                   && !(fold_busy && fold_busy_loc == queue_head.loc);
+  assign snp_fold_wait = fold_busy && fold_busy_loc == snp_loc_q;
+  assign dirty_loc = queue_head.loc;
+
+  // bank requests come from flops only, the alu read grant depends on them
+  always_comb begin
+    wb_req  = '0;
+    snp_req = '0;
+    wb_row  = row_of(rd_req_q.loc);
+    snp_row = row_of(snp_loc_q);
+    for (int wp = 0; wp < WORDPAIRS; wp++) begin
+      if (rd_busy_q && rd_need_q[wp]) wb_req[bank_of(rd_req_q.loc, wp[1:0])] = 1'b1;
+      if (snp_busy_q && snp_need_q[wp] && !snp_fold_wait)
+        snp_req[bank_of(snp_loc_q, wp[1:0])] = 1'b1;
+      rd_granted[wp]  = rd_busy_q && rd_need_q[wp] && wb_gnt[bank_of(rd_req_q.loc, wp[1:0])];
+      snp_granted[wp] = snp_busy_q && snp_need_q[wp] && snp_gnt[bank_of(snp_loc_q, wp[1:0])];
+    end
+  end
+
+  // raw rows land first, and the partial is added in the next cycle to keep
+  // the adder off the macro output path
+  assign snp_sum_now   = snp_busy_q && (snp_need_q == '0) && (snp_got_q == '0) && !snp_summed_q;
+  assign rd_sum        = rd_busy_q && (rd_need_q == '0) && (rd_got_q == '0) && !rd_summed_q;
+
+  // a snoop read-out takes the loss port first, a write-back read-out waits
+  assign snp_complete  = snp_busy_q && snp_summed_q;
+  assign rd_complete   = rd_busy_q && rd_summed_q && !snp_complete;
+
+  assign loss_valid    = snp_complete || rd_complete;
+  assign loss_loc      = snp_complete ? snp_loc_q : rd_req_q.loc;
+  assign readout_valid = rd_complete;
+  assign snp_readout   = snp_complete;
+  assign readout_loc   = rd_req_q.loc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_busy_q <= 1'b0;
+      rd_need_q <= '0;
+      rd_got_q <= '0;
+      rd_summed_q <= 1'b0;
+    end else begin
+      rd_got_q <= rd_granted;
+      if (rd_sum) rd_summed_q <= 1'b1;
+      if (rd_complete) rd_summed_q <= 1'b0;
+      if (queue_pop) begin
+        rd_busy_q <= 1'b1;
+        rd_need_q <= '1;
+      end else begin
+        rd_need_q <= rd_need_q & ~rd_granted;
+        if (rd_complete) rd_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_pop) begin
+      rd_req_q   <= queue_head;
+      rd_dirty_q <= dirty;
+    end
+  end
+
+  // write-back buffer and channel
+  assign wb_accept = wb_valid && wb_ready;
+  assign wb_valid  = wb_full_q[wb_rd_q];
+
+  always_comb begin
+    wb       = '0;
+    wb.line  = {wb_hdr_q[wb_rd_q].req.tag, wb_hdr_q[wb_rd_q].req.loc.set};
+    wb.beat  = wb_beat_q;
+    wb.dirty = wb_hdr_q[wb_rd_q].dirty;
+    wb.data  = wb_data_q[wb_rd_q][wb_beat_q*BEAT_W+:BEAT_W];
+  end
+
+  assign wb_inval_valid = wb_accept && !wb_beat_q && wb_hdr_q[wb_rd_q].owns;
+  assign wb_inval_loc   = wb_hdr_q[wb_rd_q].req.loc;
+
+  always_ff @(posedge clk) begin
+    for (int wp = 0; wp < WORDPAIRS; wp++) begin
+      if (rd_got_q[wp]) begin
+        wb_data_q[wb_wr_q][wp*ROW_W+:ROW_W] <= bank_rdata[bank_of(rd_req_q.loc, wp[1:0])];
+      end
+      if (rd_sum) wb_data_q[wb_wr_q][wp*ROW_W+:ROW_W] <= wb_sum[wp];
+    end
+  end
+
+  // an install into the way detaches a buffered line from its state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_full_q <= '0;
+      wb_wr_q   <= 1'b0;
+      wb_rd_q   <= 1'b0;
+      wb_beat_q <= 1'b0;
+      for (int s = 0; s < SLOTS; s++) wb_hdr_q[s] <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (install_valid && wb_hdr_q[s].req.loc == install_loc) wb_hdr_q[s].owns <= 1'b0;
+      end
+      if (rd_complete) begin
+        wb_full_q[wb_wr_q] <= 1'b1;
+        wb_hdr_q[wb_wr_q] <= '{
+            req: rd_req_q,
+            dirty: rd_dirty_q,
+            owns: !(install_valid && install_loc == rd_req_q.loc)
+        };
+        wb_wr_q <= !wb_wr_q;
+      end
+      if (wb_accept) begin
+        wb_beat_q <= !wb_beat_q;
+        if (wb_beat_q) begin
+          wb_full_q[wb_rd_q] <= 1'b0;
+          wb_rd_q            <= !wb_rd_q;
+        end
+      end
+    end
+  end
+
+  // snoop read and answer
+  assign snp_valid       = snp_full_q;
+  assign snp.beat        = snp_beat_q;
+  assign snp.data        = snp_data_q[snp_beat_q*BEAT_W+:BEAT_W];
+  assign snp_accept      = snp_valid && snp_ready;
+  assign snp_inval_valid = snp_accept && snp_beat_q && snp_owns_q;
+  assign snp_inval_loc   = snp_loc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_busy_q <= 1'b0;
+      snp_full_q <= 1'b0;
+      snp_beat_q <= 1'b0;
+      snp_owns_q <= 1'b0;
+      snp_need_q <= '0;
+      snp_got_q <= '0;
+      snp_summed_q <= 1'b0;
+    end else begin
+      snp_got_q <= snp_granted;
+      if (snp_sum_now) snp_summed_q <= 1'b1;
+      if (snp_complete) snp_summed_q <= 1'b0;
+      if (snoop_valid) begin
+        snp_busy_q <= 1'b1;
+        snp_owns_q <= 1'b1;
+        snp_need_q <= '1;
+      end else begin
+        snp_need_q <= snp_need_q & ~snp_granted;
+        if (install_valid && install_loc == snp_loc_q) snp_owns_q <= 1'b0;
+      end
+      if (snp_complete) begin
+        snp_busy_q <= 1'b0;
+        snp_full_q <= 1'b1;
+      end
+      if (snp_accept) begin
+        snp_beat_q <= !snp_beat_q;
+        if (snp_beat_q) snp_full_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (snoop_valid) snp_loc_q <= snoop_loc;
+    for (int wp = 0; wp < WORDPAIRS; wp++) begin
+      if (snp_got_q[wp]) snp_data_q[wp*ROW_W+:ROW_W] <= bank_rdata[bank_of(snp_loc_q, wp[1:0])];
+      if (snp_sum_now) snp_data_q[wp*ROW_W+:ROW_W] <= snp_sum[wp];
+    end
+  end
+
+  // completion pulses to the scheduler
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_done         <= 1'b0;
+      release_done_valid <= 1'b0;
+    end else begin
+      snoop_done         <= snp_accept && snp_beat_q;
+      release_done_valid <= wb_accept && !wb_beat_q && wb_hdr_q[wb_rd_q].req.rel;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_accept && !wb_beat_q) release_done_lte <= wb_hdr_q[wb_rd_q].req.lte;
+  end
+
+endmodule
