@@ -22,6 +22,7 @@ Every size is a parameter of ``fau_pkg``. The shipped block uses the defaults.
 Item                              Default     Implementation
 ================================  ==========  =====================================
 request buffer                    128         4 x ``fau_ram_1r1w`` 128 x 64 + 2 more, next pointers in flops
+arrival queue                     128         3 x ``fau_ram_1r1w`` 128 x 64 (header, entry, addend)
 line table                        64          flops
 owned-line store                  64 x 8      data 8 x ``fau_ram_1p`` 256 x 128, tags 8 x ``fau_ram_1r1w`` 64 x 64
 partials                          8 x 8 lanes flops
@@ -109,7 +110,10 @@ of cycles later (three). Kinds:
    Reports ``hit`` with the way for a resident line, ``evicting`` for a line
    whose write-back has been decided but whose first write-back beat has not
    yet been accepted by the agent, and neither for a line that is not
-   resident. It changes no state.
+   resident. It changes no state, except that a hit pins the way so that
+   no victim choice can take the line before the snoop read. The entry that
+   takes the snoop clears that pin when it retires, and an entry of the line
+   must not retire while the ``LK_SNOOP`` is in flight.
 
 ``partial`` in a hit result tells the scheduler that the line has an unfolded
 partial. Before the first non-mergeable op of such a line issues, the

@@ -1,0 +1,162 @@
+module fau_sched_issue
+  import fau_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic      [NUM_LTE-1:0]               eligible,
+    input  logic      [NUM_LTE-1:0]               newfill,
+    input  logic      [NUM_LTE-1:0][ ENTRY_W-1:0] head_entry,
+    input  logic      [NUM_LTE-1:0][         5:0] head_offset,
+    input  fau_size_e [NUM_LTE-1:0]               head_size,
+    input  logic      [NUM_LTE-1:0][REGION_W-1:0] head_region,
+    input  fau_loc_t  [NUM_LTE-1:0]               lte_loc,
+    output logic                                  commit,
+    output logic      [  LTE_W-1:0]               commit_lte,
+
+    input logic [NUM_BANKS-1:0] store_sched_bank_hold,
+    input logic                 alu_sched_stall,
+    input logic                 alu_sched_slot_ret,
+    input logic                 egress_sched_slot_ret,
+    input logic                 sync_sched_throttle,
+
+    input  logic       sync_sched_recheck_valid,
+    input  fau_issue_t sync_sched_recheck,
+    output logic       sched_sync_recheck_ready,
+    input  logic       snoop_block_valid,
+    input  fau_loc_t   snoop_block_loc,
+
+    output logic                     sched_alu_issue_valid,
+    output fau_issue_t               sched_alu_issue,
+    output logic                     sched_ingress_rd_valid,
+    output logic       [ENTRY_W-1:0] sched_ingress_rd_entry,
+    output logic                     sched_ingress_free_valid,
+    output logic       [ENTRY_W-1:0] sched_ingress_free_entry
+);
+
+  localparam int unsigned SLOT_W = $clog2(ALU_RSP_SLOTS + 1);
+  localparam int unsigned BURST_W = $clog2(ISSUE_BURST + 1);
+  localparam int unsigned WAIT_W = $clog2(RECHECK_FORCE + 1);
+
+  logic                         i_valid_q;
+  fau_issue_t                   i_q;
+  logic           [ SLOT_W-1:0] slots_q;
+  logic           [  LTE_W-1:0] burst_lte_q;
+  logic           [BURST_W-1:0] burst_count_q;
+  logic           [ WAIT_W-1:0] recheck_wait_q;
+
+  logic                         i_load;
+  logic                         slot_free;
+  logic                         pick_valid;
+  logic                         burst_keep;
+  logic           [NUM_LTE-1:0] newfill_gnt;
+  logic           [NUM_LTE-1:0] rr_gnt;
+  logic           [NUM_LTE-1:0] pick;
+  logic                         rr_used;
+  fau_issue_t                   pick_op;
+  // verilator lint_off UNUSEDSIGNAL
+  fau_bank_addr_t               recheck_bank;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                         recheck_ok;
+  logic                         recheck_force;
+  logic                         recheck_take;
+
+  function automatic logic [LTE_W-1:0] first_index(logic [NUM_LTE-1:0] vec);
+    logic [LTE_W-1:0] idx;
+    idx = '0;
+    for (int e = NUM_LTE - 1; e >= 0; e--) begin
+      if (vec[e]) idx = LTE_W'(e);
+    end
+    return idx;
+  endfunction
+
+  // The stall only gates enables, to keep it off the line choice.
+  assign i_load      = !i_valid_q || !alu_sched_stall;
+  assign slot_free   = (slots_q != '0) && !sync_sched_throttle;
+  assign pick_valid  = (eligible != '0);
+
+  // line choice: new fills, then the current burst, then round robin
+  assign newfill_gnt = newfill & ~(newfill - 1'b1);
+  assign burst_keep  = eligible[burst_lte_q] && (burst_count_q < BURST_W'(ISSUE_BURST));
+  assign rr_used     = (newfill == '0) && !burst_keep;
+
+  fau_rr_arb #(
+      .N(NUM_LTE)
+  ) u_line_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (eligible),
+      .advance(commit && rr_used),
+      .gnt    (rr_gnt)
+  );
+
+  always_comb begin
+    if (newfill != '0) pick = newfill_gnt;
+    else if (burst_keep) pick = NUM_LTE'(1) << burst_lte_q;
+    else pick = rr_gnt;
+  end
+
+  assign commit_lte = first_index(pick);
+
+  always_comb begin
+    pick_op = '0;
+    for (int e = 0; e < NUM_LTE; e++) begin
+      if (pick[e]) begin
+        pick_op.entry    = head_entry[e];
+        pick_op.lte      = LTE_W'(e);
+        pick_op.loc      = lte_loc[e];
+        pick_op.wordpair = head_offset[e][5:4];
+        pick_op.region   = head_region[e];
+        pick_op.size     = head_size[e];
+        pick_op.offset   = head_offset[e];
+      end
+    end
+  end
+
+  // rechecks use idle slots and take one by force after waiting
+  assign recheck_bank = fau_bank_of(sync_sched_recheck.loc, sync_sched_recheck.wordpair);
+  assign recheck_ok    = sync_sched_recheck_valid && i_load && !sync_sched_throttle
+                         && !store_sched_bank_hold[recheck_bank.bank]
+                         && !(snoop_block_valid && (sync_sched_recheck.loc == snoop_block_loc));
+  assign recheck_force = (recheck_wait_q >= WAIT_W'(RECHECK_FORCE));
+  assign recheck_take = recheck_ok && (recheck_force || !(pick_valid && slot_free));
+  assign commit = pick_valid && slot_free && i_load && !recheck_take;
+
+  assign sched_sync_recheck_ready = recheck_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i_valid_q      <= 1'b0;
+      slots_q        <= SLOT_W'(ALU_RSP_SLOTS);
+      burst_lte_q    <= '0;
+      burst_count_q  <= '0;
+      recheck_wait_q <= '0;
+    end else begin
+      if (i_load) i_valid_q <= commit || recheck_take;
+      slots_q <= slots_q + SLOT_W'(alu_sched_slot_ret) + SLOT_W'(egress_sched_slot_ret)
+                 - SLOT_W'(commit);
+      if (commit) begin
+        burst_lte_q <= commit_lte;
+        burst_count_q <= (burst_lte_q == commit_lte) && burst_keep ? burst_count_q + 1'b1
+                                                                   : BURST_W'(1);
+      end
+      if (recheck_take || !sync_sched_recheck_valid) recheck_wait_q <= '0;
+      else if (!recheck_force) recheck_wait_q <= recheck_wait_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (i_load) begin
+      i_q         <= recheck_take ? sync_sched_recheck : pick_op;
+      i_q.recheck <= recheck_take;
+    end
+  end
+
+  assign sched_alu_issue_valid    = i_valid_q;
+  assign sched_alu_issue          = i_q;
+  assign sched_ingress_rd_valid   = i_valid_q && !i_q.recheck;
+  assign sched_ingress_rd_entry   = i_q.entry;
+  assign sched_ingress_free_valid = i_valid_q && !i_q.recheck && !alu_sched_stall;
+  assign sched_ingress_free_entry = i_q.entry;
+
+endmodule
