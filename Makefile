@@ -38,7 +38,14 @@ test-top: $(BUILD)/tb/Vfau_tb
 test: test-top
 
 model:
-	dv/protocol/run_models.sh $(BUILD)/model
+	command -v rumur > /dev/null || { apt-get update && apt-get install -y rumur; }
+	mkdir -p $(BUILD)/model
+	for m in fau_home fau_pipe; do \
+	  rumur --deadlock-detection off --output $(BUILD)/model/$$m.c dv/protocol/$$m.m; \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread; \
+	  if ! $(BUILD)/model/$$m > $(BUILD)/model/$$m.log 2>&1 || ! grep -q 'No error found' $(BUILD)/model/$$m.log; then \
+	    tail -40 $(BUILD)/model/$$m.log; exit 1; fi; \
+	done
 
 clean:
 	rm -rf $(BUILD)

@@ -205,15 +205,20 @@ the snoop channel until the answer is sent. The scheduler answers with
 Scheduler snoop handling
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The scheduler takes a snoop ahead of requests into its CAM stage, then sends
-an ``LK_SNOOP`` lookup. A miss is answered at once. An EVICTING result is
-looked up again until it turns into a miss. On a hit the line's entry, or the
-reserved entry if it has none, goes to SNOOPED. Once no op of the line is in I
-or in an ALU stage, the scheduler sends ``sched_store_snoop`` and answers
-``SNP_HIT``. After ``store_sched_snoop_done`` an entry with queued ops goes to
-FILL with the same way, and an entry without ops retires. Requests that hit the
-reserved entry wait at the scheduler input until the snoop ends, so that the
-reserved entry never waits for a fill.
+The scheduler takes a snoop ahead of requests into its CAM stage. There the
+snoop claims the line's entry, or the reserved entry if the line has none,
+before any lookup is sent. If the claimed entry still has a lookup of its own
+in flight, the snoop waits for that result first. It then sends an
+``LK_SNOOP`` lookup. A miss is answered at once and frees the reserved entry.
+An EVICTING result is looked up again until it turns into a miss. A hit pins
+the way, the entry goes to SNOOPED, and once no op of the line is in I or in an
+ALU stage the scheduler sends ``sched_store_snoop`` and answers ``SNP_HIT``.
+No entry retires or starts a release while a snoop holds its line. After
+``store_sched_snoop_done`` an entry with queued ops goes to FILL with the same
+way, and an entry without ops retires. Requests that hit the reserved entry
+wait at the scheduler input until the snoop ends, so that the reserved entry
+never waits for a fill. A non-returning add merges only when its line has no
+entry, and an entry in WAIT_WAY has at most one lookup in flight.
 
 Synchronization unit
 ~~~~~~~~~~~~~~~~~~~~

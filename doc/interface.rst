@@ -251,6 +251,9 @@ Rules for the home:
 4. A snoop miss for a line that the unit holds by the home's account means the
    line's write-back is on its way. The home completes the snoop with the
    write-back's data.
+5. It grants no line to the unit while a snoop of that line to the unit is
+   unanswered. A snoop that crossed a write-back is therefore always answered
+   before the line can be granted again.
 
 Rules for the unit:
 

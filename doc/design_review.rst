@@ -1,0 +1,216 @@
+Design review
+=============
+
+The microarchitecture was reviewed before design by working concrete cases
+through it. Each finding below has the case that fails without its fix, the
+fix now in the design and the test or run that covers it. Findings DR-1 to
+DR-12 come from the review of the plan, SR-1 to SR-6 from a second review,
+and HOME-1 and PIPE-1 to PIPE-4 from the protocol models (see Protocol
+models). Top-level tests are those of ``dv/tests/cases/top.list``, and
+``make model`` runs both protocol models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 35 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-1
+     - critical
+     - Line M misses and takes way w from idle dirty line V as victim. Until
+       M's fill lands, V's tag still hits, so new ops to V go READY at w and,
+       once M is installed, execute on M's data as if it were V. Merges and
+       rechecks can reach V in the same window.
+     - The victim way is EVICTING from the tag slot that picks it. A hit on an
+       EVICTING way counts as a miss and refuses merges, rechecks and parks.
+       The victim is read out and written back when M's ReadOwn is sent.
+     - rand_amoadd_many_lines, partial_eviction, dv/unit/store, make model
+   * - DR-2
+     - critical
+     - A snoop hits resident line L that has no line table entry. An AMOADD to
+       L arrives during the snoop, activates L and executes after the snoop's
+       read, so its update is lost. An ADD.NR in the same window leaves a
+       partial behind the snoop answer.
+     - The snoop takes L's entry, or the reserved entry, in SNOOPED. Later
+       requests queue behind it or wait at the input, and SNOOPED refuses
+       merges.
+     - snoop_random, dv/unit/sched, make model
+   * - DR-3
+     - critical
+     - A hot row is written every cycle at the top rank, so a snoop read, fill
+       write or victim read to that bank is refused for ever. The snoop is
+       never answered and fills stall behind the refused one.
+     - An access refused for two cycles holds its bank at issue for one cycle.
+       Snoop reads rank next after the ALU write.
+     - perf_snoop_latency (seed 142, with background traffic), dv/unit/store.
+       make model checks the hold but cannot show starvation.
+   * - DR-4
+     - critical
+     - A WAITNE parks on X and a producer's ADD.D.NR to X merges into a
+       partial, which no ALU write follows, so the waiter sleeps for ever. A
+       releasing AMOADD right behind the WAITNE also slips past the watched
+       bit if the bit is set late.
+     - A watched line takes no merge, and a WAITNE folds any partial before
+       it reads. The ALU sets the watched bit in the WAITNE's own W stage.
+     - waitne_write, dv/unit/sync. Not in the models.
+   * - DR-5
+     - critical
+     - AMOADD A issues, ADD.NR N merges while A is in the ALU, and AMOADD B
+       asks for a fold. The fold reads before A writes and writes after it,
+       so A's update is lost and B returns a value that no order explains.
+     - A merge needs no op of the line queued or in an ALU stage. Fold
+       accesses have their own rank in bank arbitration.
+     - rand_all_ops, partial_eviction, make model
+   * - DR-6
+     - critical
+     - A PASSTHRU line is in RELEASE and its write-back is held by the home.
+       The region has no request in flight, so an APPLY to OWNED completes,
+       and an ADD.NR merges into the leaving line and is lost.
+     - A region is busy while it has a request or any line table entry,
+       RELEASE included. RELEASE, EVICTING and SNOOPED refuse merges.
+     - region_change_in_flight
+   * - DR-7
+     - critical
+     - A barrier's last arrival starts releasing 63 parked arrivals and a
+       barrier reset lands during the walk. Old and new generations cannot be
+       told apart, so some arrivals get OK and others ABORTED, or one gets
+       both.
+     - The last arrival marks every parked arrival release-pending in its own
+       cycle, and each entry keeps its generation. A reset aborts only entries
+       that are not release-pending.
+     - barrier, dv/unit/sync
+   * - DR-8
+     - critical
+     - The unit alone is reset while the fabric holds credits and the home has
+       a snoop and fills outstanding. Afterwards the fabric has more credits
+       than entries, response credits never return, the snoop is never
+       answered and a stale fill hits a reused tracker.
+     - The ready output is low during reset and 16 cycles after. The partners
+       reset their side of each link while it is low, and the home takes back
+       the unit's lines.
+     - reset_mid_traffic, make model (fau_home)
+   * - DR-9
+     - major
+     - The 24-cycle snoop figure left out the input register, the line table
+       match, a fold in progress and R-stage stalls of the drained ops under
+       load, and came to about 24.5 cycles on average.
+     - Snoop reads rank next after the ALU write and a snoop cancels an
+       unwritten fold of its line, giving about 17 cycles.
+     - perf_snoop_latency
+   * - DR-10
+     - critical
+     - At 0.45 ops per cycle on random misses, fill beats that must write the
+       banks on arrival are refused 11% of the time by ALU writes. The fill
+       channel then needs 1.01 beats per cycle, a ceiling of 0.444 ops per
+       cycle, and ALU reads ranked last wait 9 to 15 cycles.
+     - A two-line landing buffer takes fills, victims are read when the
+       ReadOwn is sent, and the bank order is ALU write, snoop read, ALU read,
+       fill write, victim read, fold.
+     - perf_random_lines
+   * - DR-11
+     - major
+     - With the tracker held until CompAck, which follows the head op, a
+       tracker lives for the fill latency plus about 15 cycles, so 96 cycles
+       of latency need 50 trackers at 0.45 ops per cycle.
+     - The tracker is freed at the second fill beat. The line table entry
+       keeps the pending CompAck, and a newly filled line issues first.
+     - perf_random_lines (seed 132, fill latency 96)
+   * - DR-12
+     - major
+     - The time-out sweep, rechecks, parks and releases all needed the
+       one-port wait RAM every cycle. Under a ticket lock either time-outs
+       overrun t + 512 or waiters with t = 0 hang.
+     - Deadlines have their own RAM for the sweep. The payload RAM serves
+       rechecks, parks and releases.
+     - waitne_timeout, wait_table_full, dv/unit/sync
+   * - SR-1
+     - critical
+     - A line is evicted or released while its last op is still in the ALU,
+       so the op writes a way that has already left or been refilled.
+     - The line stays pinned, and its way is never a victim, until the op has
+       left W.
+     - make model (fau_pipe fails with the fix removed),
+       rand_amoadd_many_lines, passthru
+   * - SR-2
+     - critical
+     - A snoop arrives during a PASSTHRU release and finds the line resident,
+       so the release and the snoop both return it.
+     - The release marks the way EVICTING in the cycle it starts, and the
+       snoop is answered miss after the first write-back beat.
+     - make model (fau_pipe fails with the fix removed). Top level not yet
+       covered.
+   * - SR-3
+     - critical
+     - A snoop to an EVICTING line waits for a write-back that only starts
+       when an unrelated ReadOwn is filled, and that fill can wait on the
+       snoop.
+     - The victim read and write-back start when the way becomes EVICTING.
+     - make model (cover points in both models), snoop_random
+   * - SR-4
+     - critical
+     - CompAck shares the ReadOwn channel and sits behind a ReadOwn that the
+       home holds until a write-back, which depends on a snoop that the home
+       sends only after that CompAck.
+     - CompAck has its own channel, and the home accepts it without waiting
+       for any other channel.
+     - make model (fau_home), backpressure
+   * - SR-5
+     - major
+     - Requests queue on the reserved snoop entry, which then stays through a
+       whole re-fill, so the next snoop to a line without an entry finds no
+       entry.
+     - Requests that hit the reserved entry wait at the scheduler input until
+       the snoop ends.
+     - make model (fau_pipe fails with the fix removed), dv/unit/sched
+   * - SR-6
+     - critical
+     - A waiter times out while its recheck is in flight. The sweep and the
+       recheck result both answer it, or the result answers the entry's next
+       occupant.
+     - Each wait entry carries a recheck-in-flight flag that both the sweep
+       and the recheck result respect, so the entry gets one answer and a
+       result never reaches a later occupant.
+     - waitne_timeout, dv/unit/sync
+   * - HOME-1
+     - critical
+     - A snoop for line A crosses A's write-back, and the home grants A to the
+       unit's re-request before the snoop is answered. The stale snoop then
+       meets the new fill before its CompAck.
+     - The home grants no line to the unit while its snoop of that line is
+       unanswered.
+     - make model (fau_home). Top level not yet covered, as the testbench
+       home must follow the rule and assert it.
+   * - PIPE-1
+     - critical
+     - A snoop lookup hits idle line A, and a merge lookup for A one slot
+       later also merges. The add is both merged and queued.
+     - The snoop takes the line's entry, or the reserved entry, in its CAM
+       stage before it looks up, so a later add to the line queues or waits
+       at the scheduler input.
+     - make model (fau_pipe). Top level not yet covered.
+   * - PIPE-2
+     - critical
+     - An idle entry retires while the snoop lookup of its line is in flight
+       and clears the snoop's pin, so the way can become a victim during the
+       snoop read.
+     - A snoop hit pins its way, and an entry neither retires nor starts a
+       release while the snoop sequencer holds a snoop for its line.
+     - make model (fau_pipe). Top level not yet covered.
+   * - PIPE-3
+     - critical
+     - An activation lookup for A follows the snoop lookup for A. The snoop
+       takes the entry and invalidates A, and the late hit result sets the
+       entry READY on the invalid way.
+     - A snoop waits until the entry of its line has no lookup in flight
+       before it sends its own lookup.
+     - make model (fau_pipe). Top level not yet covered.
+   * - PIPE-4
+     - critical
+     - A snoop takes the entry of an add whose merge lookup is in flight. The
+       entry comes back READY with its head still waiting for a merge and
+       never issues.
+     - As for PIPE-3, the snoop waits for the merge result.
+     - make model (fau_pipe). Top level not yet covered.
