@@ -62,60 +62,64 @@ module fau_store
     input  fau_loc_t sync_store_unwatch
 );
 
-  logic                                  victim_valid;
-  fau_loc_t                              victim_loc;
-  logic      [LINE_TAG_W-1:0]            victim_tag;
-  logic      [LINE_TAG_W-1:0]            release_tag;
-  logic                                  install_valid;
-  fau_loc_t                              install_loc;
-  logic      [LINE_TAG_W-1:0]            install_tag;
-  logic      [     LTE_W-1:0]            install_lte;
-  logic                                  readout_valid;
-  fau_loc_t                              readout_loc;
-  logic                                  wb_inval_valid;
-  fau_loc_t                              wb_inval_loc;
-  logic                                  snp_inval_valid;
-  fau_loc_t                              snp_inval_loc;
-  fau_loc_t                              dirty_loc;
-  logic                                  dirty;
-  fau_loc_t                              pend_loc;
-  logic                                  pend;
-  logic      [ NUM_BANKS-1:0]            snp_req;
-  logic      [BANK_ROW_W-1:0]            snp_row;
-  logic      [ NUM_BANKS-1:0]            snp_gnt;
-  logic      [ NUM_BANKS-1:0]            fill_req;
-  logic      [BANK_ROW_W-1:0]            fill_row;
-  logic      [ NUM_BANKS-1:0][ROW_W-1:0] fill_wdata;
-  logic      [ NUM_BANKS-1:0]            fill_gnt;
-  logic      [ NUM_BANKS-1:0]            wb_req;
-  logic      [BANK_ROW_W-1:0]            wb_row;
-  logic      [ NUM_BANKS-1:0]            wb_gnt;
-  logic      [ NUM_BANKS-1:0][ROW_W-1:0] bank_rdata;
+  localparam int unsigned FILL_SLOTS = 2;
 
-  logic                                  merge_valid;
-  fau_loc_t                              merge_loc;
-  fau_size_e                             merge_size;
-  logic      [           5:2]            merge_offset;
-  logic      [          63:0]            merge_addend;
-  logic                                  merge_ok;
-  logic      [     SET_W-1:0]            query_set;
-  logic      [  NUM_WAYS-1:0]            query_partial;
-  fau_loc_t                              partial_wb_loc;
-  logic      [  2*BEAT_W-1:0]            partial_wb_acc;
-  logic      [           7:0]            partial_wb_split;
-  fau_loc_t                              partial_snp_loc;
-  logic      [  2*BEAT_W-1:0]            partial_snp_acc;
-  logic      [           7:0]            partial_snp_split;
-  logic                                  snp_readout;
-  logic                                  fold_busy;
-  fau_loc_t                              fold_busy_loc;
-  logic      [ NUM_BANKS-1:0]            fold_req;
-  logic                                  fold_we;
-  logic      [BANK_ROW_W-1:0]            fold_row;
-  logic      [ NUM_BANKS-1:0][ROW_W-1:0] fold_wdata;
-  logic      [ NUM_BANKS-1:0]            fold_gnt;
+  logic                                       victim_valid;
+  fau_loc_t                                   victim_loc;
+  logic      [LINE_TAG_W-1:0]                 victim_tag;
+  logic      [LINE_TAG_W-1:0]                 release_tag;
+  logic                                       install_valid;
+  fau_loc_t                                   install_loc;
+  logic      [LINE_TAG_W-1:0]                 install_tag;
+  logic      [     LTE_W-1:0]                 install_lte;
+  logic                                       readout_valid;
+  fau_loc_t                                   readout_loc;
+  logic                                       wb_inval_valid;
+  fau_loc_t                                   wb_inval_loc;
+  logic                                       snp_inval_valid;
+  fau_loc_t                                   snp_inval_loc;
+  fau_loc_t                                   dirty_loc;
+  logic                                       dirty;
+  fau_loc_t  [FILL_SLOTS-1:0]                 pend_loc;
+  logic      [FILL_SLOTS-1:0]                 pend;
+  logic      [ NUM_BANKS-1:0]                 snp_req;
+  logic      [BANK_ROW_W-1:0]                 snp_row;
+  logic      [ NUM_BANKS-1:0]                 snp_gnt;
+  logic      [ NUM_BANKS-1:0]                 fill_req;
+  logic      [ NUM_BANKS-1:0][BANK_ROW_W-1:0] fill_row;
+  logic      [ NUM_BANKS-1:0][     ROW_W-1:0] fill_wdata;
+  logic      [ NUM_BANKS-1:0]                 fill_gnt;
+  logic      [ NUM_BANKS-1:0]                 wb_req;
+  logic      [ NUM_BANKS-1:0][BANK_ROW_W-1:0] wb_row;
+  logic      [ NUM_BANKS-1:0]                 wb_gnt;
+  logic      [ NUM_BANKS-1:0][     ROW_W-1:0] bank_rdata;
 
-  fau_store_tags u_tags (
+  logic                                       merge_valid;
+  fau_loc_t                                   merge_loc;
+  fau_size_e                                  merge_size;
+  logic      [           5:2]                 merge_offset;
+  logic      [          63:0]                 merge_addend;
+  logic                                       merge_ok;
+  logic      [     SET_W-1:0]                 query_set;
+  logic      [  NUM_WAYS-1:0]                 query_partial;
+  fau_loc_t                                   partial_wb_loc;
+  logic      [  2*BEAT_W-1:0]                 partial_wb_acc;
+  logic      [           7:0]                 partial_wb_split;
+  fau_loc_t                                   partial_snp_loc;
+  logic      [  2*BEAT_W-1:0]                 partial_snp_acc;
+  logic      [           7:0]                 partial_snp_split;
+  logic                                       snp_readout;
+  logic                                       fold_busy;
+  fau_loc_t                                   fold_busy_loc;
+  logic      [ NUM_BANKS-1:0]                 fold_req;
+  logic                                       fold_we;
+  logic      [BANK_ROW_W-1:0]                 fold_row;
+  logic      [ NUM_BANKS-1:0][     ROW_W-1:0] fold_wdata;
+  logic      [ NUM_BANKS-1:0]                 fold_gnt;
+
+  fau_store_tags #(
+      .PEND_PORTS(FILL_SLOTS)
+  ) u_tags (
       .clk            (clk),
       .rst_n          (rst_n),
       .lookup_valid   (sched_store_lookup_valid),
@@ -196,7 +200,9 @@ module fau_store
       .bank_hold   (store_sched_bank_hold)
   );
 
-  fau_store_fill u_fill (
+  fau_store_fill #(
+      .SLOTS(FILL_SLOTS)
+  ) u_fill (
       .clk          (clk),
       .rst_n        (rst_n),
       .fill_valid   (agent_store_fill_valid),

@@ -16,10 +16,10 @@ module fau_store_banks
     input  logic [BANK_ROW_W-1:0] snp_row,
     output logic [ NUM_BANKS-1:0] snp_gnt,
 
-    input  logic [ NUM_BANKS-1:0]            fill_req,
-    input  logic [BANK_ROW_W-1:0]            fill_row,
-    input  logic [ NUM_BANKS-1:0][ROW_W-1:0] fill_wdata,
-    output logic [ NUM_BANKS-1:0]            fill_gnt,
+    input  logic [NUM_BANKS-1:0]                 fill_req,
+    input  logic [NUM_BANKS-1:0][BANK_ROW_W-1:0] fill_row,
+    input  logic [NUM_BANKS-1:0][     ROW_W-1:0] fill_wdata,
+    output logic [NUM_BANKS-1:0]                 fill_gnt,
 
     input logic [NUM_BANKS-1:0] fold_req,
     input logic fold_we,
@@ -27,9 +27,9 @@ module fau_store_banks
     input logic [NUM_BANKS-1:0][ROW_W-1:0] fold_wdata,
     output logic [NUM_BANKS-1:0] fold_gnt,
 
-    input  logic [ NUM_BANKS-1:0] wb_req,
-    input  logic [BANK_ROW_W-1:0] wb_row,
-    output logic [ NUM_BANKS-1:0] wb_gnt,
+    input  logic [NUM_BANKS-1:0]                 wb_req,
+    input  logic [NUM_BANKS-1:0][BANK_ROW_W-1:0] wb_row,
+    output logic [NUM_BANKS-1:0]                 wb_gnt,
 
     output logic [NUM_BANKS-1:0][ROW_W-1:0] bank_rdata,
     output logic [NUM_BANKS-1:0]            bank_hold
@@ -76,7 +76,7 @@ module fau_store_banks
     for (int b = 0; b < NUM_BANKS; b++) begin
       ce[b]    = 1'b1;
       we[b]    = 1'b0;
-      addr[b]  = wb_row;
+      addr[b]  = wb_row[b];
       wdata[b] = fill_wdata[b];
       if (alu_wr_req[b]) begin
         we[b]    = 1'b1;
@@ -88,9 +88,9 @@ module fau_store_banks
         addr[b] = alu_rd_addr.row;
       end else if (fill_req[b]) begin
         we[b]   = 1'b1;
-        addr[b] = fill_row;
+        addr[b] = fill_row[b];
       end else if (wb_req[b]) begin
-        addr[b] = wb_row;
+        addr[b] = wb_row[b];
       end else if (fold_req[b]) begin
         we[b]    = fold_we;
         addr[b]  = fold_row;

@@ -16,13 +16,13 @@ module fau_store_out
     output fau_loc_t dirty_loc,
     input  logic     dirty,
 
-    output logic [ NUM_BANKS-1:0]            snp_req,
-    output logic [BANK_ROW_W-1:0]            snp_row,
-    input  logic [ NUM_BANKS-1:0]            snp_gnt,
-    output logic [ NUM_BANKS-1:0]            wb_req,
-    output logic [BANK_ROW_W-1:0]            wb_row,
-    input  logic [ NUM_BANKS-1:0]            wb_gnt,
-    input  logic [ NUM_BANKS-1:0][ROW_W-1:0] bank_rdata,
+    output logic [ NUM_BANKS-1:0]                 snp_req,
+    output logic [BANK_ROW_W-1:0]                 snp_row,
+    input  logic [ NUM_BANKS-1:0]                 snp_gnt,
+    output logic [ NUM_BANKS-1:0]                 wb_req,
+    output logic [ NUM_BANKS-1:0][BANK_ROW_W-1:0] wb_row,
+    input  logic [ NUM_BANKS-1:0]                 wb_gnt,
+    input  logic [ NUM_BANKS-1:0][     ROW_W-1:0] bank_rdata,
 
     output fau_loc_t partial_wb_loc,
     input logic [2*BEAT_W-1:0] partial_wb_acc,
@@ -63,7 +63,9 @@ module fau_store_out
   localparam int unsigned QUEUE_DEPTH = NUM_LTE;
   localparam int unsigned QPTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned SLOTS = 2;
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned READERS = 2;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
 
   typedef struct packed {
     logic                  rel;
@@ -124,51 +126,78 @@ module fau_store_out
   end
 
   // write-back read engine
-  logic                     rd_busy_q;
-  logic     [WORDPAIRS-1:0] rd_need_q;
-  logic     [WORDPAIRS-1:0] rd_got_q;
-  out_req_t                 rd_req_q;
-  logic                     rd_dirty_q;
-  logic     [WORDPAIRS-1:0] rd_granted;
-  logic                     rd_complete;
-  logic                     rd_summed_q;
-  logic                     rd_sum;
+  typedef struct packed {
+    out_req_t          req;
+    logic              dirty;
+    logic [SLOT_W-1:0] slot;
+  } rd_line_t;
+
+  function automatic logic [SLOT_W-1:0] slot_next(logic [SLOT_W-1:0] slot);
+    return (slot == SLOT_W'(SLOTS - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  logic     [  READERS-1:0]                rd_busy_q;
+  logic     [  READERS-1:0]                rd_slotted_q;
+  logic     [  READERS-1:0][WORDPAIRS-1:0] rd_need_q;
+  rd_line_t                                rd_q          [  READERS];
+  logic     [  READERS-1:0]                rd_busy_d;
+  logic     [  READERS-1:0]                rd_slotted_d;
+  logic     [  READERS-1:0][WORDPAIRS-1:0] rd_need_d;
+  rd_line_t                                rd_d          [  READERS];
+  rd_line_t                                rd_now        [  READERS];
+  rd_line_t                                pop_line;
+  logic     [  READERS-1:0][WORDPAIRS-1:0] rd_granted;
+  logic     [  READERS-1:0]                rd_take;
+  logic     [  READERS-1:0]                rd_slot_ok;
+  logic     [NUM_BANKS-1:0]                bank_reader;
+  logic                                    rd_done;
+  logic                                    rd_move;
+  logic                                    rd_head_stays;
+  logic     [NUM_BANKS-1:0]                got_q;
+  logic     [NUM_BANKS-1:0][   SLOT_W-1:0] got_slot_q;
+  logic                                    land_valid_q;
+  rd_line_t                                land_q;
+  logic                                    land_move;
+  logic                                    sum_valid_q;
+  rd_line_t                                sum_q;
+  logic                                    rd_complete;
 
   // write-back buffer
-  logic     [    SLOTS-1:0] wb_full_q;
-  logic                     wb_wr_q;
-  logic                     wb_rd_q;
-  logic                     wb_beat_q;
-  wb_hdr_t                  wb_hdr_q      [    SLOTS];
-  logic     [LINE_BITS-1:0] wb_data_q     [    SLOTS];
-  logic                     wb_accept;
+  logic     [    SLOTS-1:0]                wb_used_q;
+  logic     [    SLOTS-1:0]                wb_full_q;
+  logic     [   SLOT_W-1:0]                wb_wr_q;
+  logic     [   SLOT_W-1:0]                wb_rd_q;
+  logic                                    wb_beat_q;
+  wb_hdr_t                                 wb_hdr_q      [    SLOTS];
+  logic     [LINE_BITS-1:0]                wb_data_q     [    SLOTS];
+  logic                                    wb_accept;
 
   // snoop engine
-  logic                     snp_busy_q;
-  logic                     snp_full_q;
-  logic                     snp_beat_q;
-  logic                     snp_owns_q;
-  logic     [WORDPAIRS-1:0] snp_need_q;
-  logic     [WORDPAIRS-1:0] snp_got_q;
-  fau_loc_t                 snp_loc_q;
-  logic     [LINE_BITS-1:0] snp_data_q;
-  logic     [WORDPAIRS-1:0] snp_granted;
-  logic                     snp_complete;
-  logic                     snp_summed_q;
-  logic                     snp_sum_now;
-  logic                     snp_accept;
+  logic                                    snp_busy_q;
+  logic                                    snp_full_q;
+  logic                                    snp_beat_q;
+  logic                                    snp_owns_q;
+  logic     [WORDPAIRS-1:0]                snp_need_q;
+  logic     [WORDPAIRS-1:0]                snp_got_q;
+  fau_loc_t                                snp_loc_q;
+  logic     [LINE_BITS-1:0]                snp_data_q;
+  logic     [WORDPAIRS-1:0]                snp_granted;
+  logic                                    snp_complete;
+  logic                                    snp_summed_q;
+  logic                                    snp_sum_now;
+  logic                                    snp_accept;
 
-  logic                     snp_fold_wait;
-  logic     [    ROW_W-1:0] wb_sum        [WORDPAIRS];
-  logic     [    ROW_W-1:0] snp_sum       [WORDPAIRS];
+  logic                                    snp_fold_wait;
+  logic     [    ROW_W-1:0]                wb_sum        [WORDPAIRS];
+  logic     [    ROW_W-1:0]                snp_sum       [WORDPAIRS];
 
   // fold adders on the outbound path
-  assign partial_wb_loc  = rd_req_q.loc;
+  assign partial_wb_loc  = sum_q.req.loc;
   assign partial_snp_loc = snp_loc_q;
 
   for (genvar wp = 0; wp < WORDPAIRS; wp++) begin : g_fold_add
     fau_store_fold_add u_wb_add (
-        .row  (wb_data_q[wb_wr_q][wp*ROW_W+:ROW_W]),
+        .row  (wb_data_q[sum_q.slot][wp*ROW_W+:ROW_W]),
         .acc  (partial_wb_acc[wp*ROW_W+:ROW_W]),
         .split(partial_wb_split[2*wp+:2]),
         .sum  (wb_sum[wp])
@@ -183,66 +212,141 @@ module fau_store_out
   end
 
   // a line waits while the fold engine writes its rows
-  assign queue_pop = !rd_busy_q && (queue_count_q != '0) && !wb_full_q[wb_wr_q]
+  assign rd_head_stays = rd_busy_q[0] && !rd_move;
+  assign queue_pop = (queue_count_q != '0) && !(rd_head_stays && rd_busy_q[1])
                    && !(fold_busy && fold_busy_loc == queue_head.loc);
   assign snp_fold_wait = fold_busy && fold_busy_loc == snp_loc_q;
   assign dirty_loc = queue_head.loc;
 
+  // a line takes its write-back slot with its first read request, in queue order
+  assign rd_take[0] = rd_busy_q[0] && !rd_slotted_q[0] && !wb_used_q[wb_wr_q];
+  assign rd_take[1] = rd_busy_q[1] && !rd_slotted_q[1] && rd_slotted_q[0] && !wb_used_q[wb_wr_q];
+
+  always_comb begin
+    for (int r = 0; r < READERS; r++) begin
+      rd_slot_ok[r] = rd_slotted_q[r] || rd_take[r];
+      rd_now[r]     = rd_q[r];
+      if (!rd_slotted_q[r]) rd_now[r].slot = wb_wr_q;
+    end
+  end
+
+  // two lines read at once, the older one first on a bank
   // bank requests come from flops only, the alu read grant depends on them
   always_comb begin
-    wb_req  = '0;
-    snp_req = '0;
-    wb_row  = row_of(rd_req_q.loc);
-    snp_row = row_of(snp_loc_q);
+    wb_req      = '0;
+    bank_reader = '0;
+    snp_req     = '0;
+    snp_row     = row_of(snp_loc_q);
+    for (int r = READERS - 1; r >= 0; r--) begin
+      for (int wp = 0; wp < WORDPAIRS; wp++) begin
+        if (rd_busy_q[r] && rd_slot_ok[r] && rd_need_q[r][wp]) begin
+          wb_req[bank_of(rd_q[r].req.loc, wp[1:0])]      = 1'b1;
+          bank_reader[bank_of(rd_q[r].req.loc, wp[1:0])] = 1'(r);
+        end
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) wb_row[b] = row_of(rd_q[bank_reader[b]].req.loc);
     for (int wp = 0; wp < WORDPAIRS; wp++) begin
-      if (rd_busy_q && rd_need_q[wp]) wb_req[bank_of(rd_req_q.loc, wp[1:0])] = 1'b1;
       if (snp_busy_q && snp_need_q[wp] && !snp_fold_wait)
         snp_req[bank_of(snp_loc_q, wp[1:0])] = 1'b1;
-      rd_granted[wp]  = rd_busy_q && rd_need_q[wp] && wb_gnt[bank_of(rd_req_q.loc, wp[1:0])];
       snp_granted[wp] = snp_busy_q && snp_need_q[wp] && snp_gnt[bank_of(snp_loc_q, wp[1:0])];
     end
   end
 
-  // raw rows land first, and the partial is added in the next cycle to keep
-  // the adder off the macro output path
-  assign snp_sum_now   = snp_busy_q && (snp_need_q == '0) && (snp_got_q == '0) && !snp_summed_q;
-  assign rd_sum        = rd_busy_q && (rd_need_q == '0) && (rd_got_q == '0) && !rd_summed_q;
-
-  // a snoop read-out takes the loss port first, a write-back read-out waits
-  assign snp_complete  = snp_busy_q && snp_summed_q;
-  assign rd_complete   = rd_busy_q && rd_summed_q && !snp_complete;
-
-  assign loss_valid    = snp_complete || rd_complete;
-  assign loss_loc      = snp_complete ? snp_loc_q : rd_req_q.loc;
-  assign readout_valid = rd_complete;
-  assign snp_readout   = snp_complete;
-  assign readout_loc   = rd_req_q.loc;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_busy_q <= 1'b0;
-      rd_need_q <= '0;
-      rd_got_q <= '0;
-      rd_summed_q <= 1'b0;
-    end else begin
-      rd_got_q <= rd_granted;
-      if (rd_sum) rd_summed_q <= 1'b1;
-      if (rd_complete) rd_summed_q <= 1'b0;
-      if (queue_pop) begin
-        rd_busy_q <= 1'b1;
-        rd_need_q <= '1;
-      end else begin
-        rd_need_q <= rd_need_q & ~rd_granted;
-        if (rd_complete) rd_busy_q <= 1'b0;
+  always_comb begin
+    for (int r = 0; r < READERS; r++) begin
+      for (int wp = 0; wp < WORDPAIRS; wp++) begin
+        rd_granted[r][wp] = rd_busy_q[r] && rd_slot_ok[r] && rd_need_q[r][wp] &&
+            wb_gnt[bank_of(rd_q[r].req.loc, wp[1:0])] &&
+            bank_reader[bank_of(rd_q[r].req.loc, wp[1:0])] == 1'(r);
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (queue_pop) begin
-      rd_req_q   <= queue_head;
-      rd_dirty_q <= dirty;
+  // read, land and sum stages, lines leave the readers in queue order
+  assign rd_done       = rd_busy_q[0] && rd_slot_ok[0] && ((rd_need_q[0] & ~rd_granted[0]) == '0);
+  assign land_move     = land_valid_q && (!sum_valid_q || rd_complete);
+  assign rd_move       = rd_done && (!land_valid_q || land_move);
+
+  // raw rows land first, and the partial is added in the sum stage to keep
+  // the adder off the macro output path
+  assign snp_sum_now   = snp_busy_q && (snp_need_q == '0) && (snp_got_q == '0) && !snp_summed_q;
+
+  // a snoop read-out takes the loss port first, a write-back read-out waits
+  assign snp_complete  = snp_busy_q && snp_summed_q;
+  assign rd_complete   = sum_valid_q && !snp_complete;
+
+  assign loss_valid    = snp_complete || rd_complete;
+  assign loss_loc      = snp_complete ? snp_loc_q : sum_q.req.loc;
+  assign readout_valid = rd_complete;
+  assign snp_readout   = snp_complete;
+  assign readout_loc   = sum_q.req.loc;
+
+  // reader shift and refill
+  assign pop_line      = '{req: queue_head, dirty: dirty, slot: '0};
+
+  always_comb begin
+    rd_busy_d    = '0;
+    rd_slotted_d = '0;
+    rd_need_d    = '0;
+    for (int r = 0; r < READERS; r++) rd_d[r] = rd_now[r];
+    if (rd_head_stays) begin
+      rd_busy_d[0]    = 1'b1;
+      rd_slotted_d[0] = rd_slot_ok[0];
+      rd_need_d[0]    = rd_need_q[0] & ~rd_granted[0];
+      if (rd_busy_q[1]) begin
+        rd_busy_d[1]    = 1'b1;
+        rd_slotted_d[1] = rd_slot_ok[1];
+        rd_need_d[1]    = rd_need_q[1] & ~rd_granted[1];
+      end else if (queue_pop) begin
+        rd_busy_d[1] = 1'b1;
+        rd_need_d[1] = '1;
+        rd_d[1]      = pop_line;
+      end
+    end else if (rd_busy_q[1]) begin
+      rd_busy_d[0]    = 1'b1;
+      rd_slotted_d[0] = rd_slot_ok[1];
+      rd_need_d[0]    = rd_need_q[1] & ~rd_granted[1];
+      rd_d[0]         = rd_now[1];
+      if (queue_pop) begin
+        rd_busy_d[1] = 1'b1;
+        rd_need_d[1] = '1;
+        rd_d[1]      = pop_line;
+      end
+    end else if (queue_pop) begin
+      rd_busy_d[0] = 1'b1;
+      rd_need_d[0] = '1;
+      rd_d[0]      = pop_line;
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_busy_q    <= '0;
+      rd_slotted_q <= '0;
+      rd_need_q    <= '0;
+      got_q        <= '0;
+      land_valid_q <= 1'b0;
+      sum_valid_q  <= 1'b0;
+    end else begin
+      rd_busy_q    <= rd_busy_d;
+      rd_slotted_q <= rd_slotted_d;
+      rd_need_q    <= rd_need_d;
+      got_q        <= wb_gnt;
+
+      if (land_move) land_valid_q <= 1'b0;
+      if (rd_move) land_valid_q <= 1'b1;
+
+      if (rd_complete) sum_valid_q <= 1'b0;
+      if (land_move) sum_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) got_slot_q[b] <= rd_now[bank_reader[b]].slot;
+    for (int r = 0; r < READERS; r++) rd_q[r] <= rd_d[r];
+    if (rd_move) land_q <= rd_now[0];
+    if (land_move) sum_q <= land_q;
   end
 
   // write-back buffer and channel
@@ -261,40 +365,45 @@ module fau_store_out
   assign wb_inval_loc   = wb_hdr_q[wb_rd_q].req.loc;
 
   always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (got_q[b]) wb_data_q[got_slot_q[b]][(b>>1)*ROW_W+:ROW_W] <= bank_rdata[b];
+    end
     for (int wp = 0; wp < WORDPAIRS; wp++) begin
-      if (rd_got_q[wp]) begin
-        wb_data_q[wb_wr_q][wp*ROW_W+:ROW_W] <= bank_rdata[bank_of(rd_req_q.loc, wp[1:0])];
-      end
-      if (rd_sum) wb_data_q[wb_wr_q][wp*ROW_W+:ROW_W] <= wb_sum[wp];
+      if (rd_complete) wb_data_q[sum_q.slot][wp*ROW_W+:ROW_W] <= wb_sum[wp];
     end
   end
 
   // an install into the way detaches a buffered line from its state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wb_used_q <= '0;
       wb_full_q <= '0;
-      wb_wr_q   <= 1'b0;
-      wb_rd_q   <= 1'b0;
+      wb_wr_q   <= '0;
+      wb_rd_q   <= '0;
       wb_beat_q <= 1'b0;
       for (int s = 0; s < SLOTS; s++) wb_hdr_q[s] <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         if (install_valid && wb_hdr_q[s].req.loc == install_loc) wb_hdr_q[s].owns <= 1'b0;
       end
+      if (|rd_take) begin
+        wb_used_q[wb_wr_q] <= 1'b1;
+        wb_wr_q            <= slot_next(wb_wr_q);
+      end
       if (rd_complete) begin
-        wb_full_q[wb_wr_q] <= 1'b1;
-        wb_hdr_q[wb_wr_q] <= '{
-            req: rd_req_q,
-            dirty: rd_dirty_q,
-            owns: !(install_valid && install_loc == rd_req_q.loc)
+        wb_full_q[sum_q.slot] <= 1'b1;
+        wb_hdr_q[sum_q.slot] <= '{
+            req: sum_q.req,
+            dirty: sum_q.dirty,
+            owns: !(install_valid && install_loc == sum_q.req.loc)
         };
-        wb_wr_q <= !wb_wr_q;
       end
       if (wb_accept) begin
         wb_beat_q <= !wb_beat_q;
         if (wb_beat_q) begin
+          wb_used_q[wb_rd_q] <= 1'b0;
           wb_full_q[wb_rd_q] <= 1'b0;
-          wb_rd_q            <= !wb_rd_q;
+          wb_rd_q            <= slot_next(wb_rd_q);
         end
       end
     end

@@ -1,6 +1,8 @@
 module fau_store_tags
   import fau_pkg::*;
-(
+#(
+    parameter int unsigned PEND_PORTS = 2
+) (
     input logic clk,
     input logic rst_n,
 
@@ -44,10 +46,10 @@ module fau_store_tags
     input  fau_loc_t watchq_loc,
     output logic     watched,
 
-    input  fau_loc_t dirty_loc,
-    output logic     dirty,
-    input  fau_loc_t pend_loc,
-    output logic     pend,
+    input  fau_loc_t                  dirty_loc,
+    output logic                      dirty,
+    input  fau_loc_t [PEND_PORTS-1:0] pend_loc,
+    output logic     [PEND_PORTS-1:0] pend,
 
     output logic                     merge_valid,
     output fau_loc_t                 merge_loc,
@@ -381,6 +383,8 @@ module fau_store_tags
 
   assign watched = watched_q[loc_index(watchq_loc)];
   assign dirty   = dirty_q[loc_index(dirty_loc)];
-  assign pend    = pend_q[loc_index(pend_loc)];
+  for (genvar p = 0; p < PEND_PORTS; p++) begin : g_pend
+    assign pend[p] = pend_q[loc_index(pend_loc[p])];
+  end
 
 endmodule

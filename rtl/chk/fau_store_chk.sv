@@ -2,38 +2,45 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module fau_store_chk
   import fau_pkg::*;
-(
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    sched_store_lookup_valid,
-    input fau_lookup_t                             sched_store_lookup,
-    input logic                                    store_sched_lookup_res_valid,
-    input fau_lookup_res_t                         store_sched_lookup_res,
-    input logic                                    sched_store_snoop_valid,
-    input logic                                    snoop_busy,
-    input fau_alu_occ_t    [   ALU_OCC_STAGES-1:0] alu_occ,
-    input logic                                    alu_store_rd_valid,
-    input fau_bank_addr_t                          alu_store_rd_addr,
-    input logic                                    store_alu_rd_gnt,
-    input logic                                    alu_store_wr_valid,
-    input fau_bank_wr_t                            alu_store_wr,
-    input logic            [        NUM_BANKS-1:0] snp_req,
-    input logic            [        NUM_BANKS-1:0] snp_gnt,
-    input logic            [        NUM_BANKS-1:0] fill_gnt,
-    input logic            [        NUM_BANKS-1:0] wb_gnt,
-    input logic                                    victim_valid,
-    input fau_loc_t                                victim_loc,
-    input logic                                    fill_start,
-    input logic                                    install_pend,
-    input logic            [$clog2(NUM_LTE+1)-1:0] queue_count,
-    input logic                                    agent_store_fill_valid,
-    input logic                                    store_agent_fill_ready,
-    input logic                                    store_agent_wb_valid,
-    input fau_wb_t                                 store_agent_wb,
-    input logic                                    agent_store_wb_ready,
-    input logic                                    store_agent_snp_valid,
-    input fau_line_beat_t                          store_agent_snp,
-    input logic                                    agent_store_snp_ready
+#(
+    parameter int unsigned WB_SLOTS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic sched_store_lookup_valid,
+    input fau_lookup_t sched_store_lookup,
+    input logic store_sched_lookup_res_valid,
+    input fau_lookup_res_t store_sched_lookup_res,
+    input logic sched_store_snoop_valid,
+    input logic snoop_busy,
+    input fau_alu_occ_t [ALU_OCC_STAGES-1:0] alu_occ,
+    input logic alu_store_rd_valid,
+    input fau_bank_addr_t alu_store_rd_addr,
+    input logic store_alu_rd_gnt,
+    input logic alu_store_wr_valid,
+    input fau_bank_wr_t alu_store_wr,
+    input logic [NUM_BANKS-1:0] snp_req,
+    input logic [NUM_BANKS-1:0] snp_gnt,
+    input logic [NUM_BANKS-1:0] fill_gnt,
+    input logic [NUM_BANKS-1:0] wb_gnt,
+    input logic victim_valid,
+    input fau_loc_t victim_loc,
+    input logic install_valid,
+    input logic install_pend,
+    input logic fill_half,
+    input logic fill_beat,
+    input logic [NUM_BANKS-1:0] wb_land,
+    input logic [NUM_BANKS-1:0][$clog2(WB_SLOTS)-1:0] wb_land_slot,
+    input logic [WB_SLOTS-1:0] wb_full,
+    input logic [$clog2(NUM_LTE+1)-1:0] queue_count,
+    input logic agent_store_fill_valid,
+    input logic store_agent_fill_ready,
+    input logic store_agent_wb_valid,
+    input fau_wb_t store_agent_wb,
+    input logic agent_store_wb_ready,
+    input logic store_agent_snp_valid,
+    input fau_line_beat_t store_agent_snp,
+    input logic agent_store_snp_ready
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -107,7 +114,16 @@ module fau_store_chk
 
   // landing buffer and outbound path
   a_fill_after_readout :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_start |-> !install_pend);
+  assert property (@(posedge clk) disable iff (!rst_n) install_valid |-> !install_pend);
+
+  a_fill_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    agent_store_fill_valid && store_agent_fill_ready |-> fill_beat == fill_half);
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_land
+    a_wb_slot_free_on_land :
+    assert property (@(posedge clk) disable iff (!rst_n) wb_land[b] |-> !wb_full[wb_land_slot[b]]);
+  end
 
   a_one_snoop :
   assert property (@(posedge clk) disable iff (!rst_n) sched_store_snoop_valid |-> !snoop_busy);
@@ -161,8 +177,13 @@ bind fau_store fau_store_chk u_fau_store_chk (
     .wb_gnt                      (wb_gnt),
     .victim_valid                (victim_valid),
     .victim_loc                  (victim_loc),
-    .fill_start                  (u_fill.start),
-    .install_pend                (pend),
+    .install_valid               (install_valid),
+    .install_pend                (pend[u_fill.rd_q]),
+    .fill_half                   (u_fill.half_q),
+    .fill_beat                   (agent_store_fill.beat),
+    .wb_land                     (u_out.got_q),
+    .wb_land_slot                (u_out.got_slot_q),
+    .wb_full                     (u_out.wb_full_q),
     .queue_count                 (u_out.queue_count_q),
     .agent_store_fill_valid      (agent_store_fill_valid),
     .store_agent_fill_ready      (store_agent_fill_ready),
