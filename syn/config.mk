@@ -1,0 +1,29 @@
+export PLATFORM         = asap7
+export DESIGN_NAME     ?= fau_top
+export DESIGN_NICKNAME  = $(DESIGN_NAME)
+
+FAU_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+export VERILOG_FILES        = $(addprefix $(FAU_ROOT)/,$(filter %.sv,$(shell cat $(FAU_ROOT)/rtl/fau.f)))
+export VERILOG_INCLUDE_DIRS = $(FAU_ROOT)/rtl
+export SDC_FILE             = $(FAU_ROOT)/syn/constraint.sdc
+
+# slang defines SYNTHESIS, so the RAM wrappers map to these macros
+FAU_MACROS = fakeram_256x128 fakeregfile_128x64 fakeregfile_64x64 fakeram7_256x32
+
+export ADDITIONAL_LEFS = $(foreach m,$(FAU_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(FAU_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE    :=
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION  = 40
+export PLACE_DENSITY     = 0.55
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
