@@ -1,0 +1,2229 @@
+package fau_tb_pkg;
+  import fau_pkg::*;
+
+  typedef bit [LINE_W-1:0] line_t;
+  typedef bit [511:0] line_data_t;
+
+  class tb_report;
+    static int unsigned errors;
+    static longint cycle;
+
+    static function void error(string msg);
+      errors++;
+      if (errors <= 40) $display("ERROR @%0d: %s", cycle, msg);
+    endfunction
+
+    static function void info(string msg);
+      $display("INFO  @%0d: %s", cycle, msg);
+    endfunction
+  endclass
+
+  // splitmix64 finalizer
+  function automatic bit [63:0] mix64(bit [63:0] x);
+    x = x + 64'h9e37_79b9_7f4a_7c15;
+    x = (x ^ (x >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    x = (x ^ (x >> 27)) * 64'h94d0_49bb_1331_11eb;
+    return x ^ (x >> 31);
+  endfunction
+
+  function automatic bit [63:0] rand64();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  function automatic int size_bytes(fau_size_e size);
+    case (size)
+      SZ_W:    return 4;
+      SZ_D:    return 8;
+      default: return 16;
+    endcase
+  endfunction
+
+  function automatic bit [127:0] size_mask(fau_size_e size);
+    case (size)
+      SZ_W:    return 128'hffff_ffff;
+      SZ_D:    return {64'd0, {64{1'b1}}};
+      default: return {128{1'b1}};
+    endcase
+  endfunction
+
+  function automatic bit [127:0] read_operand(line_data_t data, int offset, int nbytes);
+    bit [127:0] value = '0;
+    for (int i = 0; i < nbytes; i++) value[i*8+:8] = data[(offset+i)*8+:8];
+    return value;
+  endfunction
+
+  function automatic line_data_t write_operand(line_data_t data, int offset, int nbytes,
+                                               bit [127:0] value);
+    for (int i = 0; i < nbytes; i++) data[(offset+i)*8+:8] = value[i*8+:8];
+    return data;
+  endfunction
+
+  // new value of the operand bytes after one operation
+  function automatic bit [127:0] amo_result(fau_op_e opcode, fau_size_e size, bit [127:0] old,
+                                            bit [PAYLOAD_W-1:0] payload);
+    bit [127:0] mask = size_mask(size);
+    bit [127:0] a = payload[127:0] & mask;
+    bit [127:0] b = payload[255:128] & mask;
+    bit [127:0] m = old & mask;
+    bit less_signed;
+    bit less_unsigned;
+
+    if (size == SZ_W) begin
+      less_signed   = $signed(m[31:0]) < $signed(a[31:0]);
+      less_unsigned = m[31:0] < a[31:0];
+    end else begin
+      less_signed   = $signed(m[63:0]) < $signed(a[63:0]);
+      less_unsigned = m[63:0] < a[63:0];
+    end
+
+    case (opcode)
+      OP_SWAP: return a;
+      OP_ADD:  return (m + a) & mask;
+      OP_AND:  return m & a;
+      OP_OR:   return m | a;
+      OP_XOR:  return m ^ a;
+      OP_MIN:  return less_signed ? m : a;
+      OP_MAX:  return less_signed ? a : m;
+      OP_MINU: return less_unsigned ? m : a;
+      OP_MAXU: return less_unsigned ? a : m;
+      OP_CAS:  return (m == a) ? b : m;
+      default: return m;
+    endcase
+  endfunction
+
+  class tb_config;
+    int unsigned seed;
+    int unsigned fill_latency = 60;
+    int unsigned fill_jitter = 0;
+    int unsigned home_req_ready_pct = 100;
+    int unsigned home_ready_pct = 100;
+    int unsigned home_stall_max = 8;
+    int unsigned fill_gap_pct = 0;
+    int unsigned snoop_permille = 0;
+    int unsigned snoop_rerequest_pct = 0;
+    int unsigned agent_modify_pct = 50;
+    int unsigned req_rate_pct = 100;
+    int unsigned rsp_credit_pct = 100;
+    int unsigned rsp_starve_period = 0;
+    int unsigned rsp_starve_length = 0;
+    int unsigned watchdog = 20000;
+    int unsigned test_cycles = 400000;
+    int unsigned max_candidates = 8192;
+    int unsigned max_steps = 400000;
+    int unsigned max_late = 64;
+    bit          trace;
+
+    function void read_plusargs();
+      void'($value$plusargs("FILL_LATENCY=%d", fill_latency));
+      void'($value$plusargs("FILL_JITTER=%d", fill_jitter));
+      void'($value$plusargs("HOME_REQ_READY_PCT=%d", home_req_ready_pct));
+      void'($value$plusargs("HOME_READY_PCT=%d", home_ready_pct));
+      void'($value$plusargs("FILL_GAP_PCT=%d", fill_gap_pct));
+      void'($value$plusargs("SNOOP_PERMILLE=%d", snoop_permille));
+      void'($value$plusargs("REQ_RATE_PCT=%d", req_rate_pct));
+      void'($value$plusargs("RSP_CREDIT_PCT=%d", rsp_credit_pct));
+      void'($value$plusargs("WATCHDOG=%d", watchdog));
+      void'($value$plusargs("TEST_CYCLES=%d", test_cycles));
+      void'($value$plusargs("MAX_LATE=%d", max_late));
+      trace = $test$plusargs("TRACE");
+    endfunction
+  endclass
+
+  class tb_op;
+    int             id;
+    int             requester;
+    fau_req_flit_t  flit;
+    line_t          line;
+    int             offset;
+    int             nbytes;
+    fau_status_e    expected;
+    bit             line_op;
+    longint         issue_cycle;
+    longint         send_cycle;
+    longint         rsp_cycle;
+    bit             issued;
+    bit             sent;
+    bit             responded;
+    bit             overdue;
+    fau_status_e    rsp_status;
+    bit [127:0]     rsp_data;
+
+    function fau_op_e opcode();
+      return flit.hdr.opcode;
+    endfunction
+
+    function bit is_waitne();
+      return flit.hdr.opcode == OP_WAITNE;
+    endfunction
+
+    function bit returns_value();
+      return !flit.hdr.nr && flit.hdr.opcode <= OP_CAS;
+    endfunction
+
+    function string describe();
+      return $sformatf("op%0d rid=%0d tag=%0d opc=%0d size=%0d nr=%0d addr=%h a=%h b=%h",
+                       id, flit.hdr.rid, flit.hdr.tag, flit.hdr.opcode, flit.hdr.size,
+                       flit.hdr.nr, flit.hdr.addr, flit.payload[127:0], flit.payload[255:128]);
+    endfunction
+  endclass
+
+  // one possible serialization of a line, reduced to the state it leaves
+  class line_cand;
+    int          epoch;
+    int          late;
+    line_data_t  data;
+    bit          placed[int];
+
+    function line_cand copy();
+      line_cand c = new();
+      c.epoch = epoch;
+      c.late = late;
+      c.data = data;
+      c.placed = placed;
+      return c;
+    endfunction
+
+    function string key();
+      string s = $sformatf("%0d:%h", epoch, data);
+      foreach (placed[id]) s = {s, $sformatf(",%0d", id)};
+      return s;
+    endfunction
+  endclass
+
+  // dynamic refinement of one line after "Approaches to Stand-alone Verification of
+  // Multicore Microprocessor Caches", section 4.1.2. A candidate places an operation
+  // only once its response is known, so out-of-order responses need no search.
+  // Epoch e starts with fill e and ends with line-out e (write-back or snoop hit).
+  class line_model;
+    line_t       line;
+    tb_op        window[$];
+    line_data_t  out_data[$];
+    longint      out_first[$];
+    longint      out_last[$];
+    line_data_t  fill_data[$];
+    longint      fill_cycle[$];
+    line_cand    cands[$];
+    tb_config    cfg;
+    bit          failed;
+    static int   peak_candidates;
+
+    function new(line_t line, tb_config cfg);
+      line_cand c = new();
+      this.line = line;
+      this.cfg = cfg;
+      c.epoch = 0;
+      c.data = '0;
+      cands.push_back(c);
+    endfunction
+
+    function void fail(string msg);
+      if (failed) return;
+      failed = 1;
+      tb_report::error($sformatf("line %h: %s", line, msg));
+      foreach (window[i]) begin
+        if (i < 40) begin
+          int placed_in = 0;
+          foreach (cands[j]) if (cands[j].placed.exists(window[i].id)) placed_in++;
+          $display("    %s issued %0d answered %0d status %0d data %h, placed in %0d", window[i].describe(),
+                   window[i].issue_cycle, window[i].responded ? window[i].rsp_cycle : -1,
+                   window[i].rsp_status, window[i].rsp_data, placed_in);
+        end
+      end
+      $display("    %0d candidates, %0d fills, %0d line-outs", cands.size(), fill_data.size(),
+               out_data.size());
+      foreach (fill_data[e]) begin
+        if (e >= fill_data.size() - 3) begin
+          $display("    epoch %0d: fill in %0d %h", e, fill_cycle[e], fill_data[e]);
+          if (e < out_data.size()) $display("    epoch %0d: out in %0d to %0d %h", e, out_first[e], out_last[e], out_data[e]);
+        end
+      end
+    endfunction
+
+    // earliest response among operations the candidate has not placed
+    function longint first_unplaced_response(line_cand s);
+      longint first = -1;
+      foreach (window[i]) begin
+        if (window[i].responded && !s.placed.exists(window[i].id)
+            && (first < 0 || window[i].rsp_cycle < first)) begin
+          first = window[i].rsp_cycle;
+        end
+      end
+      return first;
+    endfunction
+
+    function longint first_unanswered_issue();
+      longint first = -1;
+      foreach (window[i]) begin
+        if (!window[i].responded && (first < 0 || window[i].issue_cycle < first)) first = window[i].issue_cycle;
+      end
+      return first;
+    endfunction
+
+    // a candidate without forced moves that holds an answered operation which no
+    // unanswered one can precede can only go on through its optional moves. Those are
+    // explored as candidates of their own, so this one is dropped.
+    function bit redundant(line_cand s);
+      longint blocked = first_unplaced_response(s);
+      longint unanswered = first_unanswered_issue();
+      if (s.epoch >= fill_data.size()) return 0;
+      if (out_data.size() > s.epoch && (blocked < 0 || out_last[s.epoch] < blocked)) blocked = out_last[s.epoch];
+      return blocked >= 0 && (unanswered < 0 || unanswered >= blocked);
+    endfunction
+
+    // program order within a requester, and real time: an operation issued after another
+    // was answered comes after it
+    function bit eligible(line_cand s, int index, longint first_unplaced);
+      tb_op o = window[index];
+      if (first_unplaced >= 0 && first_unplaced < o.issue_cycle) return 0;
+      if (o.is_waitne()) return 1;
+      for (int j = 0; j < index; j++) begin
+        if (window[j].requester == o.requester && !window[j].is_waitne()
+            && !s.placed.exists(window[j].id)) begin
+          return 0;
+        end
+      end
+      return 1;
+    endfunction
+
+    function line_cand place(line_cand s, tb_op o, line_data_t data);
+      line_cand c = s.copy();
+      c.data = data;
+      c.placed[o.id] = 1;
+      if (out_data.size() > s.epoch && o.rsp_cycle > out_first[s.epoch]) c.late++;
+      return c;
+    endfunction
+
+    function line_cand advance(line_cand s);
+      line_cand c = s.copy();
+      c.epoch++;
+      c.late = 0;
+      c.data = (fill_data.size() > c.epoch) ? fill_data[c.epoch] : '0;
+      return c;
+    endfunction
+
+    function void moves(line_cand s, ref line_cand forced[$], ref tb_op forced_by[$], ref line_cand optional[$],
+                        output bit line_out_move);
+      bit      closed_epoch;
+      bit      obligations_met;
+      longint  first_unplaced;
+
+      line_out_move = 0;
+      if (s.epoch >= fill_data.size()) return;
+      closed_epoch = out_data.size() > s.epoch;
+      first_unplaced = first_unplaced_response(s);
+
+      foreach (window[i]) begin
+        tb_op        o = window[i];
+        bit [127:0]  old;
+        bit [127:0]  value;
+
+        if (!o.responded || s.placed.exists(o.id)) continue;
+        if (closed_epoch && o.issue_cycle >= out_last[s.epoch]) continue;
+
+        // An operation answered after the line left may still have executed before it.
+        // Only a few such operations are allowed per line-out, because an operation whose
+        // value matches on both sides of the line-out would otherwise double the candidates.
+        if (closed_epoch && o.rsp_cycle > out_first[s.epoch] && s.late >= int'(cfg.max_late)) continue;
+        if (!eligible(s, i, first_unplaced)) continue;
+
+        old = read_operand(s.data, o.offset, o.nbytes);
+        if (o.is_waitne()) begin
+          if (old == o.rsp_data && old != (o.flit.payload[127:0] & size_mask(o.flit.hdr.size))) begin
+            forced.push_back(place(s, o, s.data));
+            forced_by.push_back(o);
+          end
+        end else begin
+          value = amo_result(o.opcode(), o.flit.hdr.size, old, o.flit.payload);
+          if (o.flit.hdr.nr) begin
+            optional.push_back(place(s, o, write_operand(s.data, o.offset, o.nbytes, value)));
+          end else if (old == o.rsp_data) begin
+            forced.push_back(place(s, o, write_operand(s.data, o.offset, o.nbytes, value)));
+            forced_by.push_back(o);
+          end
+        end
+      end
+
+      if (closed_epoch && s.data == out_data[s.epoch]) begin
+        obligations_met = 1;
+        foreach (window[i]) begin
+          if (window[i].responded && window[i].rsp_cycle < out_first[s.epoch]
+              && !s.placed.exists(window[i].id)) begin
+            obligations_met = 0;
+          end
+        end
+        if (obligations_met) begin
+          forced.push_back(advance(s));
+          forced_by.push_back(null);
+          line_out_move = 1;
+        end
+      end
+    endfunction
+
+    // Forced moves on disjoint bytes commute and stay forced after each other, so only
+    // the first one and those that conflict with it are branched on.
+    function bit conflict(tb_op first, tb_op other);
+      if (first == null || other == null) return 1;
+      return first.offset < other.offset + other.nbytes && other.offset < first.offset + first.nbytes;
+    endfunction
+
+    function bit quiet();
+      foreach (window[i]) if (!window[i].responded) return 0;
+      return 1;
+    endfunction
+
+    // expand every candidate until it has no forced move left
+    function void refine();
+      line_cand  work[$];
+      line_cand  result[$];
+      bit        seen[string];
+      int        steps = 0;
+
+      if (failed) return;
+      foreach (cands[i]) begin
+        string k = cands[i].key();
+        if (!seen.exists(k)) begin
+          seen[k] = 1;
+          work.push_back(cands[i]);
+        end
+      end
+
+      while (work.size() > 0) begin
+        line_cand s = work.pop_front();
+        line_cand forced[$];
+        tb_op     forced_by[$];
+        line_cand optional[$];
+        bit       line_out_move;
+
+        steps++;
+        if (steps > cfg.max_steps) begin
+          fail($sformatf("candidate search exceeded %0d steps", cfg.max_steps));
+          return;
+        end
+        moves(s, forced, forced_by, optional, line_out_move);
+
+        // a line-out does not close the epoch while an operation issued before it is
+        // unanswered, because that operation may have executed ahead of the write-back
+        if ((forced.size() == 0 || line_out_move) && !redundant(s)) result.push_back(s);
+        foreach (forced[i]) begin
+          string k;
+          if (i > 0 && !conflict(forced_by[0], forced_by[i])) continue;
+          k = forced[i].key();
+          if (!seen.exists(k)) begin
+            seen[k] = 1;
+            work.push_back(forced[i]);
+          end
+        end
+        foreach (optional[i]) begin
+          string k = optional[i].key();
+          if (!seen.exists(k)) begin
+            seen[k] = 1;
+            work.push_back(optional[i]);
+          end
+        end
+      end
+
+      // once nothing is in flight, every observation must be explained
+      if (quiet()) begin
+        line_cand complete[$];
+        foreach (result[i]) begin
+          bit all_placed = result[i].epoch == out_data.size();
+          foreach (window[j]) if (!result[i].placed.exists(window[j].id)) all_placed = 0;
+          if (all_placed) complete.push_back(result[i]);
+        end
+        result = complete;
+      end
+
+      cands = result;
+      if (cands.size() > peak_candidates) peak_candidates = cands.size();
+      if (cands.size() == 0) begin
+        fail("no serialization explains the responses and line data");
+        return;
+      end
+      if (cands.size() > cfg.max_candidates) begin
+        fail($sformatf("%0d candidates exceed the limit of %0d", cands.size(), cfg.max_candidates));
+        return;
+      end
+      retire();
+      if (window.size() > 600) fail("more than 600 operations unexplained");
+    endfunction
+
+    // drop operations that every candidate has placed
+    function void retire();
+      tb_op kept[$];
+      foreach (window[i]) begin
+        bit everywhere = window[i].responded;
+        foreach (cands[j]) if (!cands[j].placed.exists(window[i].id)) everywhere = 0;
+        if (everywhere) begin
+          foreach (cands[j]) cands[j].placed.delete(window[i].id);
+        end else begin
+          kept.push_back(window[i]);
+        end
+      end
+      window = kept;
+    endfunction
+
+    function void add_op(tb_op o);
+      window.push_back(o);
+    endfunction
+
+    function void response(tb_op o);
+      if (o.is_waitne() && o.rsp_status != ST_OK) begin
+        tb_op kept[$];
+        foreach (window[i]) if (window[i] != o) kept.push_back(window[i]);
+        window = kept;
+      end
+      refine();
+    endfunction
+
+    function void line_in(line_data_t data);
+      fill_data.push_back(data);
+      fill_cycle.push_back(tb_report::cycle);
+      foreach (cands[i]) if (cands[i].epoch == fill_data.size() - 1) cands[i].data = data;
+      refine();
+    endfunction
+
+    function void line_out(line_data_t data, longint first, longint last);
+      out_data.push_back(data);
+      out_first.push_back(first);
+      out_last.push_back(last);
+      refine();
+    endfunction
+
+    function bit final_check();
+      refine();
+      if (failed) return 0;
+      if (!quiet()) begin
+        fail("operations still unanswered at the end");
+        return 0;
+      end
+      if (fill_data.size() != out_data.size()) begin
+        fail("line still held by the unit at the end");
+        return 0;
+      end
+      return 1;
+    endfunction
+  endclass
+
+  class ref_model;
+    tb_config     cfg;
+    line_model    lines[line_t];
+    fau_region_t  regions[NUM_REGIONS];
+
+    function new(tb_config cfg);
+      this.cfg = cfg;
+    endfunction
+
+    function line_model get(line_t line);
+      if (!lines.exists(line)) lines[line] = new(line, cfg);
+      return lines[line];
+    endfunction
+
+    function bit size_allowed(fau_op_e opcode, fau_size_e size);
+      case (opcode)
+        OP_CAS:     return size == SZ_D || size == SZ_Q;
+        OP_BARRIER: return size != 2'd3;
+        default:    return (opcode <= OP_WAITNE) && (size == SZ_W || size == SZ_D);
+      endcase
+    endfunction
+
+    function bit in_region(bit [ADDR_W-1:0] addr);
+      foreach (regions[i]) begin
+        if (regions[i].en && regions[i].base <= addr[47:12] && addr[47:12] <= regions[i].limit) begin
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function fau_status_e expect_status(fau_req_hdr_t hdr);
+      if (hdr.opcode > OP_BARRIER || hdr.size == 2'd3 || !size_allowed(hdr.opcode, hdr.size)
+          || (hdr.nr && hdr.opcode >= OP_CAS)) begin
+        return ST_ERR_OPCODE;
+      end
+      if (hdr.opcode != OP_BARRIER) begin
+        if (int'(hdr.addr[3:0]) % size_bytes(hdr.size) != 0) return ST_ERR_ALIGN;
+        if (!in_region(hdr.addr)) return ST_ERR_REGION;
+      end else if (hdr.aux[16:8] == 0) begin
+        return ST_ERR_BARRIER;
+      end
+      return ST_OK;
+    endfunction
+
+    function void add_op(tb_op o);
+      o.expected = expect_status(o.flit.hdr);
+      o.line = o.flit.hdr.addr[47:6];
+      o.offset = int'(o.flit.hdr.addr[5:0]);
+      o.nbytes = size_bytes(o.flit.hdr.size);
+      o.line_op = o.expected == ST_OK && o.opcode() <= OP_WAITNE;
+      if (o.line_op) get(o.line).add_op(o);
+    endfunction
+
+    function void response(tb_op o);
+      if (o.line_op) get(o.line).response(o);
+    endfunction
+
+    function void line_in(line_t line, line_data_t data);
+      get(line).line_in(data);
+    endfunction
+
+    function void line_out(line_t line, line_data_t data, longint first, longint last);
+      get(line).line_out(data, first, last);
+    endfunction
+
+    function void reset();
+      lines.delete();
+    endfunction
+
+    function bit final_check();
+      bit ok = 1;
+      foreach (lines[l]) if (!lines[l].final_check()) ok = 0;
+      return ok;
+    endfunction
+  endclass
+
+  class home_line;
+    line_t   line;
+    int      state;
+    bit      fill_done;
+    bit      req_pending;
+    bit      req_parked;
+    int      req_trk;
+    int      acks_owed;
+    bit      snoop_missed;
+  endclass
+
+  typedef struct {
+    int      trk;
+    line_t   line;
+    longint  due;
+  } fill_job_t;
+
+  class home_model;
+    localparam int HOME = 0;
+    localparam int GRANTED = 1;
+    localparam int HELD = 2;
+
+    virtual fau_tb_if  vif;
+    tb_config          cfg;
+    ref_model          model;
+
+    line_data_t  mem[line_t];
+    home_line    lines[line_t];
+    bit          held_set[line_t];
+    line_t       trk_line[int];
+    fill_job_t   fills[$];
+
+    bit          fill_active;
+    fill_job_t   fill_job;
+    bit          fill_beat;
+    line_data_t  fill_line_data;
+
+    bit          wb_active;
+    line_t       wb_line;
+    bit          wb_dirty;
+    bit [255:0]  wb_beat0;
+    longint      wb_first;
+
+    bit          snp_pending;
+    bit          snp_out;
+    bit          snp_expect_miss;
+    line_t       snp_line;
+    bit [7:0]    snp_id;
+    longint      snp_start;
+    bit          snp_hit_beat0;
+    bit [255:0]  snp_beat0;
+    longint      snp_first;
+    line_t       force_queue[$];
+    bit          agent_on = 1;
+
+    int          ack_stall;
+    int          wb_stall;
+    int          snprsp_stall;
+
+    longint      last_snoop_latency = -1;
+    longint      snoops_done;
+    longint      line_outs;
+    longint      rerequest_snoops;
+    longint      readowns;
+    longint      tracker_cycles;
+    longint      busy_cycles;
+
+    function new(virtual fau_tb_if vif, tb_config cfg, ref_model model);
+      this.vif = vif;
+      this.cfg = cfg;
+      this.model = model;
+    endfunction
+
+    function line_data_t memory(line_t line);
+      if (!mem.exists(line)) begin
+        line_data_t d;
+        for (int k = 0; k < 8; k++) d[k*64+:64] = mix64({cfg.seed, 32'd0} ^ 64'({line, 3'(k)}));
+        mem[line] = d;
+      end
+      return mem[line];
+    endfunction
+
+    function home_line get(line_t line);
+      if (!lines.exists(line)) begin
+        home_line h = new();
+        h.line = line;
+        h.state = HOME;
+        lines[line] = h;
+      end
+      return lines[line];
+    endfunction
+
+    function void error(string msg);
+      tb_report::error({"home: ", msg});
+    endfunction
+
+    // invariants of one line after every change
+    function void check_line(home_line h);
+      int fills_for_line = 0;
+      foreach (fills[i]) if (fills[i].line == h.line) fills_for_line++;
+      if (fill_active && fill_job.line == h.line) fills_for_line++;
+      if (fills_for_line > 1) error($sformatf("line %h has %0d fills at once", h.line, fills_for_line));
+      if (h.state != HOME && fills_for_line > 0 && !(fill_active && fill_job.line == h.line)) begin
+        error($sformatf("line %h granted twice", h.line));
+      end
+      if (h.req_parked && (!h.req_pending || h.state == HOME)) begin
+        error($sformatf("line %h parked ReadOwn without an owner", h.line));
+      end
+      if (h.snoop_missed && h.state == HOME) error($sformatf("line %h snoop wait without owner", h.line));
+      if ((h.state == HELD) != held_set.exists(h.line)) error($sformatf("line %h held set mismatch", h.line));
+      if (h.acks_owed < 0 || h.acks_owed > 1) error($sformatf("line %h owes %0d CompAcks", h.line, h.acks_owed));
+    endfunction
+
+    function void reset_side();
+      fills.delete();
+      trk_line.delete();
+      fill_active = 0;
+      wb_active = 0;
+      snp_pending = 0;
+      snp_out = 0;
+      force_queue.delete();
+      held_set.delete();
+      foreach (lines[l]) begin
+        lines[l].state = HOME;
+        lines[l].req_pending = 0;
+        lines[l].req_parked = 0;
+        lines[l].acks_owed = 0;
+        lines[l].snoop_missed = 0;
+        lines[l].fill_done = 0;
+      end
+    endfunction
+
+    function string describe(line_t line);
+      home_line h = get(line);
+      int due = 0;
+      foreach (fills[i]) if (fills[i].line == line) due++;
+      return $sformatf("state %0d, ReadOwn %0d parked %0d, CompAcks owed %0d, fills due %0d, snoop %0d/%0d on %h",
+                       h.state, h.req_pending, h.req_parked, h.acks_owed, due, snp_pending, snp_out, snp_line);
+    endfunction
+
+    function int held_count();
+      return held_set.num();
+    endfunction
+
+    function bit busy();
+      if (fill_active || fills.size() > 0 || wb_active || snp_pending || snp_out) return 1;
+      foreach (lines[l]) if (lines[l].state == GRANTED || lines[l].acks_owed > 0) return 1;
+      return 0;
+    endfunction
+
+    function void schedule_fill(home_line h, int trk);
+      fill_job_t job;
+      job.trk = trk;
+      job.line = h.line;
+      job.due = tb_report::cycle + longint'(cfg.fill_latency)
+                + (cfg.fill_jitter > 0 ? longint'($urandom_range(cfg.fill_jitter)) : 0);
+      fills.push_back(job);
+    endfunction
+
+    function void line_returned(home_line h, line_data_t data, longint first);
+      if (cfg.trace) $display("TRACE @%0d line %h returned %h", tb_report::cycle, h.line, data);
+      h.state = HOME;
+      h.fill_done = 0;
+      held_set.delete(h.line);
+      line_outs++;
+      model.line_out(h.line, data, first, tb_report::cycle);
+      if (h.req_parked) begin
+        h.req_parked = 0;
+        schedule_fill(h, h.req_trk);
+      end
+    endfunction
+
+    // the second caching agent writes the line as a core would
+    function void agent_modify(home_line h);
+      line_data_t d;
+      int word;
+      if (h.state != HOME || !agent_on || $urandom_range(99) >= cfg.agent_modify_pct) return;
+      d = memory(h.line);
+      word = $urandom_range(7);
+      d[word*64+:64] = rand64();
+      mem[h.line] = d;
+    endfunction
+
+    function void snoop_done(home_line h);
+      snp_out = 0;
+      snoops_done++;
+      if (snp_expect_miss) rerequest_snoops++;
+      h.snoop_missed = 0;
+      agent_modify(h);
+      check_line(h);
+    endfunction
+
+    function bit pick_random(ref bit set[line_t], output line_t picked);
+      int n = set.num();
+      int k;
+      line_t l;
+      if (n == 0) return 0;
+      k = $urandom_range(n - 1);
+      void'(set.first(l));
+      repeat (k) void'(set.next(l));
+      picked = l;
+      return 1;
+    endfunction
+
+    function void start_snoop(line_t line, bit expect_miss);
+      snp_pending = 1;
+      snp_line = line;
+      snp_id = snp_id + 8'd1;
+      snp_expect_miss = expect_miss;
+      snp_start = tb_report::cycle;
+      snp_hit_beat0 = 0;
+    endfunction
+
+    function void choose_snoop();
+      line_t line;
+      if (snp_pending || snp_out) return;
+      while (force_queue.size() > 0) begin
+        line = force_queue.pop_front();
+        if (lines.exists(line) && lines[line].state == HELD) begin
+          start_snoop(line, 0);
+          return;
+        end
+      end
+      if (!agent_on || cfg.snoop_permille == 0 || $urandom_range(999) >= cfg.snoop_permille) return;
+      if (cfg.snoop_rerequest_pct > 0 && $urandom_range(99) < cfg.snoop_rerequest_pct) begin
+        foreach (fills[i]) begin
+          if (fills[i].due > tb_report::cycle + 4 && lines[fills[i].line].state == HOME) begin
+            start_snoop(fills[i].line, 1);
+            return;
+          end
+        end
+      end
+      if (pick_random(held_set, line)) start_snoop(line, 0);
+    endfunction
+
+    function void drive();
+      if (!vif.fau_ready) begin
+        vif.home_fau_fill_valid = 0;
+        vif.home_fau_snp_valid = 0;
+        vif.home_fau_req_ready = 0;
+        vif.home_fau_ack_ready = 0;
+        vif.home_fau_wb_ready = 0;
+        vif.home_fau_snprsp_ready = 0;
+        return;
+      end
+
+      vif.home_fau_req_ready = $urandom_range(99) < cfg.home_req_ready_pct;
+      ack_stall = ($urandom_range(99) < cfg.home_ready_pct || ack_stall >= cfg.home_stall_max) ? 0 : ack_stall + 1;
+      wb_stall = ($urandom_range(99) < cfg.home_ready_pct || wb_stall >= cfg.home_stall_max) ? 0 : wb_stall + 1;
+      snprsp_stall = ($urandom_range(99) < cfg.home_ready_pct || snprsp_stall >= cfg.home_stall_max) ? 0 : snprsp_stall + 1;
+      vif.home_fau_ack_ready = ack_stall == 0;
+      vif.home_fau_wb_ready = wb_stall == 0;
+      vif.home_fau_snprsp_ready = snprsp_stall == 0;
+
+      // fill delivery, one fill at a time
+      if (!fill_active) begin
+        int pick = -1;
+        foreach (fills[i]) begin
+          if ((snp_pending || snp_out) && fills[i].line == snp_line) continue;
+          if (fills[i].due <= tb_report::cycle && (pick < 0 || fills[i].due < fills[pick].due)) pick = i;
+        end
+        if (pick >= 0) begin
+          home_line h;
+          fill_job = fills[pick];
+          fills.delete(pick);
+          h = get(fill_job.line);
+          fill_active = 1;
+          fill_beat = 0;
+          fill_line_data = memory(fill_job.line);
+          h.state = GRANTED;
+          h.fill_done = 0;
+          h.req_pending = 0;
+          h.acks_owed++;
+          check_line(h);
+        end
+      end
+      if (fill_active && !(fill_beat == 1 && $urandom_range(99) < cfg.fill_gap_pct)) begin
+        fau_fill_t f;
+        f.trk = TRK_W'(fill_job.trk);
+        f.beat = fill_beat;
+        f.data = fill_beat ? fill_line_data[511:256] : fill_line_data[255:0];
+        vif.home_fau_fill = f;
+        vif.home_fau_fill_valid = 1;
+      end else begin
+        vif.home_fau_fill_valid = 0;
+      end
+
+      choose_snoop();
+      if (snp_pending) begin
+        fau_snp_t s;
+        s.line = snp_line;
+        s.id = snp_id;
+        vif.home_fau_snp = s;
+        vif.home_fau_snp_valid = 1;
+      end else begin
+        vif.home_fau_snp_valid = 0;
+      end
+    endfunction
+
+    function void sample();
+      if (!vif.fau_ready) begin
+        reset_side();
+        return;
+      end
+
+      tracker_cycles += longint'(trk_line.num());
+      busy_cycles++;
+
+      if (snp_out && tb_report::cycle - snp_start > 2000) begin
+        error($sformatf("snoop %0d to line %h unanswered after 2000 cycles (home state %0d, ReadOwn pending %0d)",
+                        snp_id, snp_line, get(snp_line).state, get(snp_line).req_pending));
+        snp_out = 0;
+      end
+
+      if (vif.fau_home_req_valid && vif.home_fau_req_ready) begin
+        fau_home_req_t r = vif.fau_home_req;
+        home_line h = get(r.line);
+        if (int'(r.trk) >= NUM_TRACKERS) error($sformatf("ReadOwn tracker %0d out of range", r.trk));
+        else if (trk_line.exists(int'(r.trk))) error($sformatf("ReadOwn tracker %0d already in use", r.trk));
+        if (h.req_pending) error($sformatf("second ReadOwn for line %h", r.line));
+        if (h.acks_owed > 0) error($sformatf("ReadOwn for line %h before its CompAck", r.line));
+        trk_line[int'(r.trk)] = r.line;
+        readowns++;
+        h.req_pending = 1;
+        h.req_trk = int'(r.trk);
+        if (h.state == HOME) schedule_fill(h, int'(r.trk));
+        else h.req_parked = 1;
+        check_line(h);
+      end
+
+      if (fill_active && vif.home_fau_fill_valid && vif.fau_home_fill_ready) begin
+        home_line h = get(fill_job.line);
+        if (fill_beat == 0) begin
+          if (cfg.trace) $display("TRACE @%0d line %h fill tracker %0d %h", tb_report::cycle, fill_job.line, fill_job.trk, fill_line_data);
+          model.line_in(fill_job.line, fill_line_data);
+          fill_beat = 1;
+        end else begin
+          fill_active = 0;
+          h.fill_done = 1;
+          trk_line.delete(fill_job.trk);
+        end
+        check_line(h);
+      end
+
+      if (vif.fau_home_ack_valid && vif.home_fau_ack_ready) begin
+        home_line h = get(vif.fau_home_ack_line);
+        if (h.acks_owed == 0) begin
+          error($sformatf("CompAck for line %h without a grant", vif.fau_home_ack_line));
+        end else begin
+          h.acks_owed--;
+          if (h.state == GRANTED) begin
+            if (!h.fill_done) error($sformatf("CompAck for line %h before its fill completed", h.line));
+            h.state = HELD;
+            held_set[h.line] = 1;
+          end
+        end
+        check_line(h);
+      end
+
+      if (vif.fau_home_wb_valid && vif.home_fau_wb_ready) begin
+        fau_wb_t w = vif.fau_home_wb;
+        if (!wb_active) begin
+          home_line h = get(w.line);
+          if (w.beat != 0) error($sformatf("write-back of line %h starts with beat 1", w.line));
+          if (h.state == HOME || (h.state == GRANTED && !h.fill_done)) begin
+            error($sformatf("write-back of line %h that the unit does not hold", w.line));
+          end
+          wb_active = 1;
+          wb_line = w.line;
+          wb_dirty = w.dirty;
+          wb_beat0 = w.data;
+          wb_first = tb_report::cycle;
+        end else begin
+          home_line h = get(wb_line);
+          line_data_t d = {w.data, wb_beat0};
+          wb_active = 0;
+          if (w.beat != 1 || w.line != wb_line || w.dirty != wb_dirty) begin
+            error($sformatf("write-back beats of line %h out of order or interleaved", wb_line));
+          end
+          if (h.state != HOME) begin
+            if (!wb_dirty && d != memory(wb_line)) error($sformatf("clean write-back of line %h changed data", wb_line));
+            mem[wb_line] = d;
+            if (h.state == GRANTED) held_set[h.line] = 1;
+            h.state = HELD;
+            line_returned(h, d, wb_first);
+            if (snp_out && snp_line == wb_line && h.snoop_missed) snoop_done(h);
+          end
+          check_line(h);
+        end
+      end
+
+      if (snp_pending && vif.home_fau_snp_valid && vif.fau_home_snp_ready) begin
+        snp_pending = 0;
+        snp_out = 1;
+      end
+
+      if (vif.fau_home_snprsp_valid && vif.home_fau_snprsp_ready) begin
+        fau_snprsp_t r = vif.fau_home_snprsp;
+        home_line h = get(snp_line);
+        if (snp_out && !snp_hit_beat0) last_snoop_latency = tb_report::cycle - snp_start;
+        if (!snp_out) error("snoop response without a snoop");
+        else if (r.id != snp_id) error($sformatf("snoop response id %0d, expected %0d", r.id, snp_id));
+        else if (!snp_hit_beat0 && !r.hit) begin
+          if (r.beat != 0) error("snoop miss with beat 1");
+          if (h.state == HOME || snp_expect_miss) snoop_done(h);
+          else begin
+            h.snoop_missed = 1;
+            check_line(h);
+          end
+        end else if (!snp_hit_beat0) begin
+          if (r.beat != 0) error("snoop hit starts with beat 1");
+          if (h.state != HELD || h.req_parked || snp_expect_miss) error($sformatf("snoop hit for line %h that the unit does not hold", snp_line));
+          snp_hit_beat0 = 1;
+          snp_beat0 = r.data;
+          snp_first = tb_report::cycle;
+        end else begin
+          line_data_t d = {r.data, snp_beat0};
+          if (r.beat != 1 || !r.hit) error("snoop hit beats out of order");
+          snp_hit_beat0 = 0;
+          if (h.state == HELD) begin
+            mem[snp_line] = d;
+            line_returned(h, d, snp_first);
+          end
+          snoop_done(h);
+        end
+      end
+    endfunction
+  endclass
+
+  class traffic_profile;
+    line_t       lines[$];
+    bit [15:0]   opcodes = 16'h0002;
+    int unsigned words = 4;
+    int unsigned nr_pct = 0;
+    int unsigned quad_pct = 50;
+    int unsigned word_pct = 50;
+    int unsigned error_pct = 0;
+    int unsigned cas_hit_pct = 50;
+  endclass
+
+  class requester;
+    int              rid;
+    int              max_outstanding = 4;
+    int              remaining;
+    int              outstanding;
+    bit [6:0]        tag_count;
+    traffic_profile  profile;
+  endclass
+
+  class fau_env;
+    localparam int QUARTER = 625;
+
+    virtual fau_tb_if  vif;
+    tb_config          cfg;
+    ref_model          model;
+    home_model         home;
+
+    tb_op         outstanding[int];
+    tb_op         fabric_queue[int][$];
+    requester     requesters[$];
+    int           next_id;
+    int           req_credits;
+    int           rsp_grants;
+    bit           tag_epoch;
+    longint       responses;
+    bit           record_times;
+    longint       rsp_times[$];
+    longint       sends;
+
+    bit           prev_ready;
+    longint       ready_rise;
+    longint       first_credit;
+    longint       first_send;
+    int           credits_since_ready;
+    int           checked_lines;
+    bit           paused;
+    bit           hung;
+
+    fau_region_t  shadow[NUM_REGIONS];
+
+    function new(virtual fau_tb_if vif, tb_config cfg);
+      this.vif = vif;
+      this.cfg = cfg;
+      model = new(cfg);
+      home = new(vif, cfg, model);
+    endfunction
+
+    // operation builder
+    function tb_op make(int rid, fau_op_e opcode, fau_size_e size, bit [47:0] addr,
+                        bit [127:0] a = '0, bit [127:0] b = '0, bit nr = 0, bit [31:0] aux = '0);
+      tb_op o = new();
+      o.flit = '0;
+      o.flit.hdr.opcode = opcode;
+      o.flit.hdr.size = size;
+      o.flit.hdr.nr = nr;
+      o.flit.hdr.rid = RID_W'(rid);
+      o.flit.hdr.addr = addr;
+      o.flit.hdr.aux = aux;
+      o.flit.payload = {b, a};
+      return o;
+    endfunction
+
+    function bit [6:0] free_tag(int rid, bit [6:0] start);
+      bit [6:0] t = start;
+      repeat (128) begin
+        if (!outstanding.exists({16'd0, RID_W'(rid), tag_epoch, t})) return t;
+        t++;
+      end
+      return start;
+    endfunction
+
+    // the model sees the requester and issue time, never the merge order
+    function void issue(tb_op o, requester r = null);
+      int key;
+      bit [6:0] t = free_tag(int'(o.flit.hdr.rid), r != null ? r.tag_count : 7'($urandom()));
+      if (o.issued) tb_report::error($sformatf("testbench issued %s twice", o.describe()));
+      o.issued = 1;
+      o.flit.hdr.tag = {tag_epoch, t};
+      if (r != null) r.tag_count = t + 7'd1;
+      key = {16'd0, o.flit.hdr.rid, o.flit.hdr.tag};
+      if (outstanding.exists(key)) tb_report::error($sformatf("testbench reused rid %0d tag %0d", o.flit.hdr.rid, o.flit.hdr.tag));
+      o.id = next_id++;
+      o.requester = int'(o.flit.hdr.rid);
+      o.issue_cycle = tb_report::cycle;
+      model.add_op(o);
+      outstanding[key] = o;
+      fabric_queue[o.requester].push_back(o);
+      if (r != null) r.outstanding++;
+    endfunction
+
+    function int queued();
+      int n = 0;
+      foreach (fabric_queue[i]) n += fabric_queue[i].size();
+      return n;
+    endfunction
+
+    // value the line probably holds, used only to make CAS hit
+    function bit [127:0] guess(line_t line, int offset, int nbytes);
+      if (model.lines.exists(line) && model.lines[line].cands.size() > 0
+          && model.lines[line].cands[0].epoch < model.lines[line].fill_data.size()) begin
+        return read_operand(model.lines[line].cands[0].data, offset, nbytes);
+      end
+      return read_operand(home.memory(line), offset, nbytes);
+    endfunction
+
+    function tb_op random_op(requester r);
+      traffic_profile p = r.profile;
+      fau_op_e opcode;
+      fau_size_e size;
+      line_t line = p.lines[$urandom_range(p.lines.size() - 1)];
+      int slot = $urandom_range(p.words - 1) * 16;
+      int offset;
+      bit [127:0] a = {rand64(), rand64()};
+      bit [127:0] b = {rand64(), rand64()};
+      bit nr = 0;
+      tb_op o;
+
+      do opcode = fau_op_e'($urandom_range(9)); while (!p.opcodes[opcode]);
+      if (opcode == OP_CAS) size = ($urandom_range(99) < p.quad_pct) ? SZ_Q : SZ_D;
+      else size = ($urandom_range(99) < p.word_pct) ? SZ_W : SZ_D;
+      offset = slot + (size == SZ_W ? 4 * $urandom_range(3) : size == SZ_D ? 8 * $urandom_range(1) : 0);
+      if (opcode == OP_CAS && $urandom_range(99) < p.cas_hit_pct) a = guess(line, offset, size_bytes(size));
+      if (opcode <= OP_MAXU && $urandom_range(99) < p.nr_pct) nr = 1;
+      o = make(r.rid, opcode, size, {line, 6'(offset)}, a, b, nr);
+
+      if ($urandom_range(99) < p.error_pct) begin
+        case ($urandom_range(3))
+          0: o.flit.hdr.opcode = fau_op_e'(12 + $urandom_range(3));
+          1: o.flit.hdr.size = fau_size_e'(2'd3);
+          2: o.flit.hdr.addr[1:0] = 2'(1 + $urandom_range(2));
+          default: o.flit.hdr.addr[47:40] = 8'hf0;
+        endcase
+      end
+      return o;
+    endfunction
+
+    function void add_requesters(int count, int ops_each, int max_outstanding, traffic_profile p,
+                                 int first_rid = 0);
+      for (int i = 0; i < count; i++) begin
+        requester r = new();
+        r.rid = first_rid + i;
+        r.remaining = ops_each;
+        r.max_outstanding = max_outstanding;
+        r.profile = p;
+        requesters.push_back(r);
+      end
+    endfunction
+
+    function requester find_requester(int rid);
+      foreach (requesters[i]) if (requesters[i].rid == rid) return requesters[i];
+      return null;
+    endfunction
+
+    function bit traffic_done();
+      foreach (requesters[i]) if (requesters[i].remaining > 0) return 0;
+      return outstanding.num() == 0 && queued() == 0;
+    endfunction
+
+    function void step_requesters();
+      if (paused) return;
+      foreach (requesters[i]) begin
+        requester r = requesters[i];
+        if (r.remaining > 0 && r.outstanding < r.max_outstanding && fabric_queue[r.rid].size() < 2) begin
+          issue(random_op(r), r);
+          r.remaining--;
+        end
+      end
+    endfunction
+
+    function void on_response(fau_rsp_t rsp);
+      int key = {16'd0, rsp.rid, rsp.tag};
+      tb_op o;
+      requester r;
+      bit status_ok;
+
+      if (!outstanding.exists(key)) begin
+        tb_report::error($sformatf("response rid=%0d tag=%0d status=%0d without a request", rsp.rid, rsp.tag, rsp.status));
+        return;
+      end
+      o = outstanding[key];
+      outstanding.delete(key);
+      if (!o.sent) tb_report::error($sformatf("response before the request was sent: %s", o.describe()));
+      o.responded = 1;
+      o.rsp_cycle = tb_report::cycle;
+      o.rsp_status = rsp.status;
+      o.rsp_data = rsp.data;
+      responses++;
+      if (cfg.trace) $display("TRACE @%0d response %s status %0d data %h", tb_report::cycle, o.describe(), rsp.status, rsp.data);
+      if (record_times) rsp_times.push_back(tb_report::cycle);
+      r = find_requester(o.requester);
+      if (r != null) r.outstanding--;
+
+      if (o.expected != ST_OK) status_ok = rsp.status == o.expected;
+      else if (o.opcode() == OP_WAITNE) status_ok = rsp.status inside {ST_OK, ST_RECHECK, ST_TIMEOUT, ST_RETRY};
+      else if (o.opcode() == OP_BARRIER) status_ok = rsp.status inside {ST_OK, ST_ABORTED, ST_RETRY, ST_ERR_BARRIER};
+      else status_ok = rsp.status == ST_OK;
+      if (!status_ok) begin
+        tb_report::error($sformatf("%s: status %0d, expected %0d", o.describe(), rsp.status, o.expected));
+        return;
+      end
+      if (rsp.status != ST_OK || o.flit.hdr.nr) begin
+        if (rsp.data != 0) tb_report::error($sformatf("%s: status %0d with data %h", o.describe(), rsp.status, rsp.data));
+      end else if (o.opcode() <= OP_WAITNE && (rsp.data & ~size_mask(o.flit.hdr.size)) != 0) begin
+        tb_report::error($sformatf("%s: data %h wider than the operand", o.describe(), rsp.data));
+      end
+      model.response(o);
+    endfunction
+
+    function void watchdog();
+      foreach (outstanding[k]) begin
+        tb_op o = outstanding[k];
+        longint since = o.sent ? o.send_cycle : o.issue_cycle;
+        if (!o.overdue && tb_report::cycle - since >= longint'(cfg.watchdog)) begin
+          o.overdue = 1;
+          tb_report::error($sformatf("%s: no response after %0d cycles (sent=%0d, home: %s)", o.describe(),
+                                     cfg.watchdog, o.sent, home.describe(o.line)));
+          hung = 1;
+        end
+      end
+    endfunction
+
+    function void drive();
+      int candidates[$];
+      bit was_ready = vif.fau_ready;
+
+      vif.fab_fau_req_valid = 0;
+      vif.fab_fau_rsp_credit = 0;
+      if (!was_ready) begin
+        home.drive();
+        return;
+      end
+
+      foreach (fabric_queue[i]) if (fabric_queue[i].size() > 0) candidates.push_back(i);
+      if (req_credits > 0 && candidates.size() > 0 && $urandom_range(99) < cfg.req_rate_pct) begin
+        tb_op o = fabric_queue[candidates[$urandom_range(candidates.size() - 1)]].pop_front();
+        vif.fab_fau_req_flit = o.flit;
+        vif.fab_fau_req_valid = 1;
+        o.sent = 1;
+        o.send_cycle = tb_report::cycle;
+        req_credits--;
+        sends++;
+        if (first_send < 0) first_send = tb_report::cycle;
+      end
+
+      if (rsp_grants < 255 && $urandom_range(99) < cfg.rsp_credit_pct
+          && !(cfg.rsp_starve_period > 0
+               && (tb_report::cycle % longint'(cfg.rsp_starve_period)) < longint'(cfg.rsp_starve_length))) begin
+        vif.fab_fau_rsp_credit = 1;
+      end
+      home.drive();
+    endfunction
+
+    function void check_quiet_in_reset();
+      if (tb_report::cycle < 3) return;
+      if (vif.fau_fab_req_credit || vif.fau_fab_rsp_valid || vif.fau_home_req_valid
+          || vif.fau_home_ack_valid || vif.fau_home_wb_valid || vif.fau_home_snprsp_valid
+          || vif.fau_home_fill_ready || vif.fau_home_snp_ready) begin
+        tb_report::error("unit output active while fau_ready is low");
+      end
+    endfunction
+
+    function void sample();
+      if (!vif.fau_ready) begin
+        check_quiet_in_reset();
+        req_credits = 0;
+        rsp_grants = 0;
+        prev_ready = 0;
+        home.sample();
+        return;
+      end
+
+      if (!prev_ready) begin
+        ready_rise = tb_report::cycle;
+        credits_since_ready = 0;
+        first_send = -1;
+        first_credit = -1;
+        if (!vif.fau_fab_req_credit) tb_report::error("no request credit in the cycle fau_ready rises");
+      end
+      prev_ready = 1;
+
+      if (vif.fau_fab_req_credit) begin
+        req_credits++;
+        credits_since_ready++;
+        if (first_credit < 0) first_credit = tb_report::cycle;
+        if (req_credits > NUM_ENTRIES) tb_report::error($sformatf("%0d request credits held by the fabric", req_credits));
+      end
+
+      if (vif.fau_fab_rsp_valid) begin
+        if (rsp_grants == 0) tb_report::error("response sent without a response credit");
+        else rsp_grants--;
+        on_response(vif.fau_fab_rsp);
+      end
+      if (vif.fab_fau_rsp_credit) rsp_grants++;
+
+      home.sample();
+      if (tb_report::cycle % 16 == 0) watchdog();
+      step_requesters();
+    endfunction
+
+    task run();
+      forever begin
+        @(negedge vif.clk);
+        tb_report::cycle++;
+        drive();
+        #QUARTER;
+        sample();
+        if (hung) finish();
+        if (tb_report::cycle >= longint'(cfg.test_cycles)) begin
+          tb_report::error($sformatf("test did not finish within %0d cycles", cfg.test_cycles));
+          finish();
+        end
+      end
+    endtask
+
+    task cycles(int n);
+      repeat (n) @(negedge vif.clk);
+    endtask
+
+    // requesters pause until the regions are set up again, because requests sent during an
+    // apply may be checked against either table. The probe waits for the first credit.
+    task reset_unit(int length = 20, bit with_probe = 0);
+      tb_op probe;
+      @(negedge vif.clk);
+      vif.rst_n = 0;
+      paused = 1;
+      outstanding.delete();
+      foreach (fabric_queue[i]) fabric_queue[i].delete();
+      foreach (requesters[i]) requesters[i].outstanding = 0;
+      model.reset();
+      foreach (model.regions[i]) model.regions[i] = '0;
+      foreach (shadow[i]) shadow[i] = '0;
+      tag_epoch = !tag_epoch;
+      cycles(length);
+      if (with_probe) begin
+        probe = make(255, OP_ADD, SZ_D, 48'h0000_8000_0000);
+        issue(probe);
+      end
+      vif.rst_n = 1;
+      wait_ready();
+    endtask
+
+    task wait_ready();
+      int n = 0;
+      while (!(vif.fau_ready && prev_ready)) begin
+        @(negedge vif.clk);
+        if (++n > 1000) begin
+          tb_report::error("fau_ready never rose");
+          finish();
+        end
+      end
+    endtask
+
+    // APB
+    task apb(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata, output bit slverr,
+             input bit [3:0] strb = 4'hf);
+      int waits = 0;
+      @(negedge vif.clk);
+      vif.apb_fau_psel = 1;
+      vif.apb_fau_penable = 0;
+      vif.apb_fau_pwrite = write;
+      vif.apb_fau_paddr = addr;
+      vif.apb_fau_pwdata = wdata;
+      vif.apb_fau_pstrb = write ? strb : 4'h0;
+      vif.apb_fau_pprot = 3'($urandom());
+      @(negedge vif.clk);
+      vif.apb_fau_penable = 1;
+      forever begin
+        #QUARTER;
+        if (vif.fau_apb_pready) break;
+        waits++;
+        if (waits > 100) begin
+          tb_report::error($sformatf("APB access to %h never completed", addr));
+          break;
+        end
+        @(negedge vif.clk);
+      end
+      if (waits > 0) tb_report::error($sformatf("APB access to %h took %0d wait states", addr, waits));
+      rdata = vif.fau_apb_prdata;
+      slverr = vif.fau_apb_pslverr;
+      @(negedge vif.clk);
+      vif.apb_fau_psel = 0;
+      vif.apb_fau_penable = 0;
+    endtask
+
+    task write_reg(bit [11:0] addr, bit [31:0] data);
+      bit [31:0] rdata;
+      bit slverr;
+      apb(1, addr, data, rdata, slverr);
+      if (slverr) tb_report::error($sformatf("APB write %h flagged PSLVERR", addr));
+    endtask
+
+    task read_reg(bit [11:0] addr, output bit [31:0] data);
+      bit slverr;
+      apb(0, addr, 0, data, slverr);
+      if (slverr) tb_report::error($sformatf("APB read %h flagged PSLVERR", addr));
+    endtask
+
+    task set_region(int n, bit [47:0] base, bit [47:0] limit, fau_mode_e mode, bit en = 1);
+      bit [11:0] r = 12'h100 + 12'(32 * n);
+      write_reg(r + 12'h000, {base[31:12], 12'd0});
+      write_reg(r + 12'h004, {16'd0, base[47:32]});
+      write_reg(r + 12'h008, {limit[31:12], 12'd0});
+      write_reg(r + 12'h00c, {16'd0, limit[47:32]});
+      write_reg(r + 12'h010, {30'd0, mode, en});
+      shadow[n].en = en;
+      shadow[n].mode = mode;
+      shadow[n].base = base[47:12];
+      shadow[n].limit = limit[47:12];
+    endtask
+
+    task apply(bit [15:0] mask);
+      bit [31:0] pending;
+      int polls = 0;
+      write_reg(12'h008, {16'd0, mask});
+      do begin
+        read_reg(12'h008, pending);
+        if (++polls > 2000) begin
+          tb_report::error("APPLY never cleared");
+          break;
+        end
+      end while (pending[15:0] != 0);
+      for (int i = 0; i < NUM_REGIONS; i++) if (mask[i]) model.regions[i] = shadow[i];
+    endtask
+
+    task setup_default();
+      set_region(0, 48'h0000_8000_0000, 48'h0000_8fff_ffff, MODE_OWNED);
+      apply(16'h0001);
+      paused = 0;
+    endtask
+
+    task wait_traffic(int limit = 0);
+      longint deadline = tb_report::cycle + (limit > 0 ? longint'(limit) : longint'(cfg.test_cycles));
+      while (!traffic_done()) begin
+        @(negedge vif.clk);
+        if (tb_report::cycle > deadline) begin
+          tb_report::error($sformatf("traffic unfinished: %0d outstanding, %0d queued", outstanding.num(), queued()));
+          break;
+        end
+      end
+    endtask
+
+    // answers first, then every held line is snooped home and checked
+    task drain();
+      longint deadline;
+      wait_traffic();
+      cycles(300);
+      home.agent_on = 0;
+      deadline = tb_report::cycle + 20000;
+      while ((home.busy() || home.held_count() > 0) && tb_report::cycle < deadline) begin
+        if (!home.snp_pending && !home.snp_out && home.force_queue.size() == 0) begin
+          foreach (home.held_set[l]) home.force_queue.push_back(l);
+        end
+        @(negedge vif.clk);
+      end
+      if (home.busy() || home.held_count() > 0) tb_report::error($sformatf("%0d lines still held after the drain", home.held_count()));
+      cycles(20);
+      void'(model.final_check());
+      checked_lines += model.lines.num();
+    endtask
+
+    function void finish();
+      $display("INFO  %0d requests, %0d responses, %0d lines checked, %0d snoops, %0d line-outs, at most %0d candidates",
+               next_id, responses, checked_lines, home.snoops_done, home.line_outs, line_model::peak_candidates);
+      if (responses == 0) tb_report::error("no response was checked");
+      if (tb_report::errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", tb_report::errors);
+      $finish;
+    endfunction
+  endclass
+
+  class fau_tests;
+    fau_env    env;
+    tb_config  cfg;
+    int        programs_done;
+    int        consumed[bit [63:0]];
+    localparam int QUEUE_SLOTS = 8;
+
+    function new(fau_env env);
+      this.env = env;
+      this.cfg = env.cfg;
+    endfunction
+
+    function line_t owned_line(int index);
+      return line_t'(48'h0000_8000_0000 >> 6) + line_t'(index);
+    endfunction
+
+    function traffic_profile lines_profile(int count, int stride = 1, int first = 0);
+      traffic_profile p = new();
+      for (int i = 0; i < count; i++) p.lines.push_back(owned_line(first + i * stride));
+      return p;
+    endfunction
+
+    task start();
+      env.reset_unit();
+      env.cycles(200);
+      if (env.req_credits != NUM_ENTRIES) begin
+        tb_report::error($sformatf("%0d request credits after reset, expected %0d", env.req_credits, NUM_ENTRIES));
+      end
+      env.setup_default();
+    endtask
+
+    // send one operation and wait for its answer
+    task send_wait(tb_op o);
+      env.issue(o);
+      wait_answer(o);
+    endtask
+
+    task wait_answer(tb_op o);
+      longint deadline = tb_report::cycle + longint'(cfg.watchdog);
+      while (!o.responded && tb_report::cycle < deadline) env.cycles(1);
+      if (!o.responded) tb_report::error($sformatf("%s: never answered", o.describe()));
+    endtask
+
+    task directed_amoadd();
+      bit [47:0] addr[4] = '{48'h8000_1040, 48'h8000_1048, 48'h8000_2004, 48'h8000_2fc0};
+      start();
+      foreach (addr[i]) begin
+        fau_size_e size = addr[i][2] ? SZ_W : SZ_D;
+        bit [127:0] expected = read_operand(env.home.memory(addr[i][47:6]), int'(addr[i][5:0]), size_bytes(size));
+        for (int k = 0; k < 6; k++) begin
+          bit [127:0] addend = k == 0 ? 128'd1 : {64'd0, rand64()} & size_mask(size);
+          tb_op o = env.make(1 + k % 3, OP_ADD, size, addr[i], addend);
+          send_wait(o);
+          if (o.rsp_status != ST_OK || o.rsp_data != expected) begin
+            tb_report::error($sformatf("%s: returned %h, expected %h", o.describe(), o.rsp_data, expected));
+          end
+          expected = (expected + addend) & size_mask(size);
+        end
+      end
+      env.drain();
+    endtask
+
+    task rand_amoadd_few_lines();
+      traffic_profile p = lines_profile(4);
+      p.words = 2;
+      start();
+      env.add_requesters(32, 250, 4, p);
+      env.drain();
+    endtask
+
+    task rand_amoadd_many_lines();
+      traffic_profile p = lines_profile(4096, 3);
+      p.words = 4;
+      start();
+      env.add_requesters(16, 600, 8, p);
+      env.drain();
+    endtask
+
+    task rand_all_ops();
+      traffic_profile p = lines_profile(64, 7);
+      p.opcodes = 16'h03ff;
+      p.nr_pct = 20;
+      p.words = 4;
+      start();
+      env.add_requesters(16, 400, 4, p);
+      env.drain();
+    endtask
+
+    // 24 lines of one set, so that victims are chosen while operations are queued
+    task rand_set_conflict();
+      traffic_profile p = lines_profile(24, NUM_SETS);
+      p.opcodes = 16'h03ff;
+      p.nr_pct = 20;
+      p.words = 2;
+      cfg.snoop_permille = 20;
+      start();
+      env.add_requesters(16, 400, 6, p);
+      env.drain();
+    endtask
+
+    // first flit and first register access right after reset, then random traffic
+    task rand_init();
+      traffic_profile p = lines_profile(256, 3);
+      bit [31:0] id;
+      p.opcodes = 16'h03ff;
+      p.nr_pct = 20;
+      env.reset_unit(20, 1);
+      env.read_reg(12'h000, id);
+      if (id != 32'h4641_5501) tb_report::error($sformatf("ID read %h right after reset", id));
+      if (env.first_send != env.first_credit + 1) begin
+        tb_report::error($sformatf("first flit after reset in cycle %0d, first credit in %0d", env.first_send, env.first_credit));
+      end
+      env.setup_default();
+      env.add_requesters(16, 300, 6, p);
+      env.drain();
+    endtask
+
+    task cas_q_upper_fail();
+      bit [47:0] addr = 48'h8000_3000;
+      bit [127:0] value;
+      bit [127:0] swap = {rand64(), rand64()};
+      tb_op o;
+      start();
+
+      o = env.make(2, OP_CAS, SZ_Q, addr, {rand64(), rand64()}, {rand64(), rand64()});
+      send_wait(o);
+      value = o.rsp_data;
+
+      o = env.make(2, OP_CAS, SZ_Q, addr, {~value[127:64], value[63:0]}, swap);
+      send_wait(o);
+      if (o.rsp_data != value) tb_report::error($sformatf("upper-half CAS.Q returned %h, expected %h", o.rsp_data, value));
+
+      o = env.make(2, OP_CAS, SZ_Q, addr, {value[127:64], ~value[63:0]}, swap);
+      send_wait(o);
+      if (o.rsp_data != value) tb_report::error($sformatf("lower-half CAS.Q returned %h, expected %h", o.rsp_data, value));
+
+      o = env.make(2, OP_CAS, SZ_Q, addr, value, swap);
+      send_wait(o);
+      if (o.rsp_data != value) tb_report::error($sformatf("CAS.Q stored on a failed compare: %h, expected %h", o.rsp_data, value));
+
+      o = env.make(2, OP_CAS, SZ_Q, addr, swap, value);
+      send_wait(o);
+      if (o.rsp_data != swap) tb_report::error($sformatf("matching CAS.Q did not store: %h, expected %h", o.rsp_data, swap));
+      env.drain();
+    endtask
+
+    task errors();
+      tb_op sent[$];
+      bit [31:0] data;
+      bit [31:0] count;
+      bit [47:0] good = 48'h8000_5000;
+      start();
+
+      sent.push_back(env.make(3, fau_op_e'(4'd12), SZ_D, good));
+      sent.push_back(env.make(3, fau_op_e'(4'd15), SZ_W, good));
+      sent.push_back(env.make(3, OP_ADD, fau_size_e'(2'd3), good));
+      sent.push_back(env.make(3, OP_ADD, SZ_Q, good));
+      sent.push_back(env.make(3, OP_CAS, SZ_W, good));
+      sent.push_back(env.make(3, OP_CAS, SZ_D, good, 0, 0, 1));
+      sent.push_back(env.make(3, OP_WAITNE, SZ_D, good, 0, 0, 1));
+      sent.push_back(env.make(3, OP_ADD, SZ_D, good + 48'd4));
+      sent.push_back(env.make(3, OP_CAS, SZ_Q, good + 48'd8));
+      sent.push_back(env.make(3, OP_SWAP, SZ_W, good + 48'd2));
+      sent.push_back(env.make(3, OP_ADD, SZ_D, 48'h0000_a000_0000));
+      sent.push_back(env.make(3, OP_ADD, SZ_D, 48'h0000_a000_0004));
+      env.write_reg(12'h010, 32'h1);
+      foreach (sent[i]) send_wait(sent[i]);
+
+      read_reg_expect(12'h018, 32'h0000_0408, "LOG_COUNT");
+      read_reg_expect(12'h004, 32'h6, "STATUS");
+      read_reg_expect(12'h014, 32'h1, "IRQ_STATUS");
+      if (!env.vif.fau_soc_irq) tb_report::error("interrupt low with a pending log entry and IRQ_EN set");
+      for (int i = 0; i < 8; i++) begin
+        tb_op o = sent[i];
+        env.read_reg(12'h020, data);
+        if (data != {o.flit.hdr.tag, o.flit.hdr.rid, 6'd0, 2'(o.flit.hdr.size), 4'(o.flit.hdr.opcode), 4'(o.expected)}) begin
+          tb_report::error($sformatf("log entry %0d info %h for %s", i, data, o.describe()));
+        end
+        env.read_reg(12'h024, data);
+        if (data != o.flit.hdr.addr[31:0]) tb_report::error($sformatf("log entry %0d address %h", i, data));
+        env.read_reg(12'h028, data);
+        if (data != {16'd0, o.flit.hdr.addr[47:32]}) tb_report::error($sformatf("log entry %0d high address %h", i, data));
+        env.write_reg(12'h01c, 32'h1);
+      end
+      env.read_reg(12'h018, count);
+      if (count != 32'h0000_0400) tb_report::error($sformatf("LOG_COUNT %h after popping, expected 00000400", count));
+      env.write_reg(12'h01c, 32'h2);
+      read_reg_expect(12'h018, 32'h0, "LOG_COUNT after clear");
+      read_reg_expect(12'h000, 32'h4641_5501, "ID");
+      if (env.vif.fau_soc_irq) tb_report::error("interrupt high with an empty log");
+      bus_errors();
+      env.drain();
+    endtask
+
+    // accesses that must complete with PSLVERR and no effect
+    task bus_errors();
+      bit [31:0] data;
+      bit slverr;
+      env.apb(1, 12'h000, 32'h1234_5678, data, slverr);
+      if (!slverr) tb_report::error("write to ID without PSLVERR");
+      env.apb(1, 12'h110, 32'h3, data, slverr, 4'h3);
+      if (!slverr) tb_report::error("write with partial strobes without PSLVERR");
+      env.apb(0, 12'h0f0, 0, data, slverr);
+      if (!slverr || data != 0) tb_report::error($sformatf("read of an undefined address: PSLVERR %0d data %h", slverr, data));
+      read_reg_expect(12'h000, 32'h4641_5501, "ID after a write");
+      read_reg_expect(12'h110, 32'h1, "REGION_CTRL(0) after a partial write");
+    endtask
+
+    task read_reg_expect(bit [11:0] addr, bit [31:0] expected, string name);
+      bit [31:0] data;
+      env.read_reg(addr, data);
+      if (data != expected) tb_report::error($sformatf("%s read %h, expected %h", name, data, expected));
+    endtask
+
+    task backpressure();
+      traffic_profile p = lines_profile(256, 5);
+      p.opcodes = 16'h03ff;
+      p.nr_pct = 10;
+      cfg.rsp_credit_pct = 30;
+      cfg.rsp_starve_period = 3000;
+      cfg.rsp_starve_length = 1500;
+      cfg.home_req_ready_pct = 50;
+      cfg.home_ready_pct = 40;
+      cfg.fill_gap_pct = 50;
+      cfg.fill_jitter = 40;
+      cfg.req_rate_pct = 70;
+      start();
+      env.add_requesters(24, 200, 6, p);
+      env.drain();
+    endtask
+
+    task reset_mid_traffic();
+      traffic_profile p = lines_profile(128, 3);
+      p.opcodes = 16'h03ff;
+      cfg.snoop_permille = 20;
+      start();
+      env.add_requesters(16, 300, 8, p);
+      repeat (2) begin
+        env.cycles(1500 + $urandom_range(500));
+        env.reset_unit(5 + $urandom_range(30), 1);
+        env.setup_default();
+        if (env.first_send != env.first_credit + 1) begin
+          tb_report::error($sformatf("first flit after reset in cycle %0d, first credit in %0d", env.first_send, env.first_credit));
+        end
+      end
+      env.cycles(500);
+      if (env.credits_since_ready < NUM_ENTRIES) begin
+        tb_report::error($sformatf("only %0d credits returned after the reset", env.credits_since_ready));
+      end
+      env.drain();
+    endtask
+
+    task snoop_random();
+      traffic_profile p = lines_profile(64, 5);
+      p.opcodes = 16'h03ff;
+      p.nr_pct = 10;
+      cfg.snoop_permille = 100;
+      start();
+      env.add_requesters(16, 400, 4, p);
+      env.drain();
+      if (env.home.snoops_done < 200) tb_report::error($sformatf("only %0d snoops completed", env.home.snoops_done));
+    endtask
+
+    task snoop_during_rerequest();
+      traffic_profile p = lines_profile(6);
+      cfg.snoop_permille = 300;
+      cfg.snoop_rerequest_pct = 60;
+      start();
+      env.add_requesters(12, 300, 4, p);
+      env.drain();
+      if (env.home.rerequest_snoops < 5) begin
+        tb_report::error($sformatf("only %0d snoops met a ReadOwn in flight", env.home.rerequest_snoops));
+      end
+    endtask
+
+    task passthru();
+      traffic_profile p = new();
+      bit [47:0] base = 48'h0000_9000_0000;
+      for (int i = 0; i < 32; i++) p.lines.push_back(line_t'(base >> 6) + line_t'(i * 3));
+      p.opcodes = 16'h03ff;
+      start();
+      env.set_region(1, base, base + 48'hffff, MODE_PASSTHRU);
+      env.apply(16'h0002);
+      env.add_requesters(8, 200, 4, p);
+      env.wait_traffic();
+      env.cycles(400);
+      if (env.home.line_outs < 100) tb_report::error($sformatf("only %0d PASSTHRU releases", env.home.line_outs));
+      foreach (p.lines[i]) begin
+        if (env.home.held_set.exists(p.lines[i])) tb_report::error($sformatf("PASSTHRU line %h still held", p.lines[i]));
+      end
+      env.drain();
+    endtask
+
+    function void perf(string name, real value, real target);
+      $display("PERF %s %0.3f", name, value);
+      if (value < target) tb_report::error($sformatf("%s %0.3f below the target %0.3f", name, value, target));
+    endfunction
+
+    task perf_hot_counter();
+      traffic_profile p = new();
+      int total = 10240;
+      p.lines.push_back(owned_line(40));
+      p.words = 1;
+      p.word_pct = 0;
+      start();
+      env.record_times = 1;
+      env.add_requesters(64, total / 64, 4, p);
+      env.wait_traffic();
+      if (env.rsp_times.size() < 10001) tb_report::error("too few responses for the measurement");
+      else perf("perf_hot_counter", 10000.0 / real'(env.rsp_times[10000] - env.rsp_times[0]), 0.95);
+      env.drain();
+    endtask
+
+    task perf_random_lines();
+      traffic_profile p = lines_profile(8192);
+      int total = 12000;
+      p.words = 4;
+      start();
+      env.record_times = 1;
+      env.add_requesters(32, total / 32, 8, p);
+      env.wait_traffic();
+      $display("INFO  %0d ReadOwns, %0.1f trackers busy on average", env.home.readowns,
+               real'(env.home.tracker_cycles) / real'(env.home.busy_cycles));
+      if (env.rsp_times.size() < total) tb_report::error("too few responses for the measurement");
+      else perf($sformatf("perf_random_lines_lat%0d", cfg.fill_latency),
+                real'(total - 2000) / real'(env.rsp_times[total - 1] - env.rsp_times[1999]), 0.45);
+      env.drain();
+    endtask
+
+    task perf_snoop_latency();
+      bit background;
+      longint worst = 0;
+      void'($value$plusargs("BACKGROUND=%d", background));
+      start();
+      if (background) begin
+        traffic_profile p = lines_profile(2048, 1, 4096);
+        env.add_requesters(16, 400, 4, p, 100);
+      end
+      for (int round = 0; round < 4; round++) begin
+        line_t line = owned_line(round * 64 + 7);
+        longint deadline;
+        int queued_ops;
+        tb_op round_ops[$];
+        for (int i = 0; i < 64; i++) begin
+          tb_op o = env.make(i, OP_ADD, SZ_D, {line, 6'd8 * 6'(i % 8)}, {64'd0, rand64()});
+          env.issue(o);
+          round_ops.push_back(o);
+        end
+        deadline = tb_report::cycle + 5000;
+        while (!(env.home.lines.exists(line) && env.home.lines[line].state == 2) && tb_report::cycle < deadline) begin
+          env.cycles(1);
+        end
+        env.home.force_queue.push_back(line);
+        queued_ops = 0;
+        foreach (round_ops[i]) if (!round_ops[i].responded) queued_ops++;
+        if (queued_ops < 32) tb_report::error($sformatf("only %0d operations queued at the snoop", queued_ops));
+        env.cycles(1);
+        while ((env.home.snp_pending || env.home.snp_out) && tb_report::cycle < deadline) env.cycles(1);
+        if (tb_report::cycle >= deadline) tb_report::error($sformatf("snoop round %0d did not complete", round));
+        else if (env.home.last_snoop_latency > worst) worst = env.home.last_snoop_latency;
+        foreach (round_ops[i]) begin
+          while (!round_ops[i].responded && tb_report::cycle < deadline + 20000) env.cycles(1);
+        end
+      end
+      $display("PERF perf_snoop_latency %0d", worst);
+      if (worst > 24) tb_report::error($sformatf("snoop answered after %0d cycles, limit 24", worst));
+      env.drain();
+    endtask
+
+    task send_all(tb_op ops[$]);
+      foreach (ops[i]) env.issue(ops[i]);
+    endtask
+
+    task wait_all(tb_op ops[$], int limit);
+      longint deadline = tb_report::cycle + longint'(limit);
+      foreach (ops[i]) begin
+        while (!ops[i].responded && tb_report::cycle < deadline) env.cycles(1);
+        if (!ops[i].responded) begin
+          tb_report::error($sformatf("%s: never answered", ops[i].describe()));
+          return;
+        end
+      end
+    endtask
+
+    function bit [31:0] barrier_aux(int id, int count);
+      return {15'd0, 9'(count), 2'd0, 6'(id)};
+    endfunction
+
+    // rounds of 16 arrivals, a disagreeing arrival while a generation is open, a reset
+    // that aborts parked arrivals, and a count of zero
+    task barrier();
+      int parties = 16;
+      tb_op ops[$];
+      tb_op odd;
+      start();
+      for (int round = 0; round < 3; round++) begin
+        ops.delete();
+        for (int i = 0; i < parties; i++) ops.push_back(env.make(i, OP_BARRIER, SZ_D, 0, 0, 0, 0, barrier_aux(9, parties)));
+        for (int i = 0; i < parties - 1; i++) env.issue(ops[i]);
+        env.cycles(300);
+        foreach (ops[i]) if (ops[i].responded) tb_report::error($sformatf("barrier arrival answered early: %s", ops[i].describe()));
+        if (round == 1) begin
+          odd = env.make(40, OP_BARRIER, SZ_D, 0, 0, 0, 0, barrier_aux(9, parties + 1));
+          send_wait(odd);
+          if (odd.rsp_status != ST_ERR_BARRIER) tb_report::error($sformatf("disagreeing count answered %0d", odd.rsp_status));
+        end
+        env.issue(ops[parties - 1]);
+        wait_all(ops, 5000);
+        foreach (ops[i]) begin
+          if (ops[i].rsp_status != ST_OK || ops[i].rsp_data != 128'(round)) begin
+            tb_report::error($sformatf("barrier round %0d answered status %0d data %h", round, ops[i].rsp_status, ops[i].rsp_data));
+          end
+        end
+      end
+
+      ops.delete();
+      for (int i = 0; i < 5; i++) ops.push_back(env.make(i, OP_BARRIER, SZ_W, 0, 0, 0, 0, barrier_aux(9, 8)));
+      send_all(ops);
+      env.cycles(300);
+      env.write_reg(12'h00c, 32'd9);
+      wait_all(ops, 2000);
+      foreach (ops[i]) if (ops[i].rsp_status != ST_ABORTED) tb_report::error($sformatf("reset barrier arrival answered %0d", ops[i].rsp_status));
+
+      ops.delete();
+      for (int i = 0; i < 2; i++) ops.push_back(env.make(i, OP_BARRIER, SZ_W, 0, 0, 0, 0, barrier_aux(9, 2)));
+      send_all(ops);
+      wait_all(ops, 2000);
+      foreach (ops[i]) if (ops[i].rsp_status != ST_OK || ops[i].rsp_data != 0) tb_report::error("generation did not restart at 0 after the barrier reset");
+
+      odd = env.make(3, OP_BARRIER, SZ_W, 0, 0, 0, 0, barrier_aux(10, 0));
+      send_wait(odd);
+      env.drain();
+    endtask
+
+    // a waiter on the current value, woken by a write from another requester
+    task waitne_write();
+      bit [47:0] addr = 48'h8000_6010;
+      bit [127:0] value;
+      bit [127:0] fresh = {64'd0, rand64()};
+      tb_op probe;
+      tb_op waiter;
+      tb_op writer;
+      start();
+      probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+      send_wait(probe);
+      value = probe.rsp_data;
+      waiter = env.make(2, OP_WAITNE, SZ_D, addr, value, 0, 0, 0);
+      env.issue(waiter);
+      env.cycles(200);
+      if (waiter.responded) tb_report::error($sformatf("WAITNE on an equal word answered at once: %0d", waiter.rsp_status));
+      writer = env.make(3, OP_SWAP, SZ_D, addr, value);
+      send_wait(writer);
+      env.cycles(100);
+      if (waiter.responded) tb_report::error("WAITNE woken by a write that left the word equal");
+      writer = env.make(3, OP_SWAP, SZ_D, addr, fresh);
+      send_wait(writer);
+      wait_answer(waiter);
+      if (waiter.rsp_status != ST_OK || waiter.rsp_data != fresh) begin
+        tb_report::error($sformatf("WAITNE answered status %0d data %h, expected OK %h", waiter.rsp_status, waiter.rsp_data, fresh));
+      end
+      waiter = env.make(2, OP_WAITNE, SZ_D, addr, value, 0, 0, 0);
+      send_wait(waiter);
+      if (waiter.rsp_status != ST_OK || waiter.rsp_data != fresh) tb_report::error("WAITNE on a different word did not answer at once");
+      env.drain();
+    endtask
+
+    task waitne_timeout();
+      bit [47:0] addr = 48'h8000_6020;
+      tb_op probe;
+      tb_op waiter;
+      longint timeout = 1000;
+      start();
+      probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+      send_wait(probe);
+      waiter = env.make(2, OP_WAITNE, SZ_D, addr, probe.rsp_data, 0, 0, 32'(timeout));
+      send_wait(waiter);
+      if (waiter.rsp_status != ST_TIMEOUT) tb_report::error($sformatf("WAITNE time-out answered %0d", waiter.rsp_status));
+      else if (waiter.rsp_cycle - waiter.send_cycle < longint'(timeout) || waiter.rsp_cycle - waiter.send_cycle > longint'(timeout + 612)) begin
+        tb_report::error($sformatf("WAITNE time-out after %0d cycles, expected %0d to %0d", waiter.rsp_cycle - waiter.send_cycle,
+                                   timeout, timeout + 512));
+      end
+      env.drain();
+    endtask
+
+    task waitne_snoop();
+      bit [47:0] addr = 48'h8000_6040;
+      tb_op probe;
+      tb_op waiter;
+      start();
+      probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+      send_wait(probe);
+      waiter = env.make(2, OP_WAITNE, SZ_D, addr, probe.rsp_data, 0, 0, 0);
+      env.issue(waiter);
+      env.cycles(200);
+      env.home.force_queue.push_back(addr[47:6]);
+      wait_answer(waiter);
+      if (waiter.rsp_status != ST_RECHECK) tb_report::error($sformatf("WAITNE on a snooped line answered %0d", waiter.rsp_status));
+      env.drain();
+    endtask
+
+    task wait_table_full();
+      bit [47:0] addr = 48'h8000_6080;
+      bit [127:0] fresh = {64'd0, rand64()};
+      tb_op probe;
+      tb_op writer;
+      tb_op extra;
+      tb_op waiters[$];
+      start();
+      probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+      send_wait(probe);
+      for (int i = 0; i < NUM_WAITERS; i++) waiters.push_back(env.make(i % 64, OP_WAITNE, SZ_D, addr, probe.rsp_data, 0, 0, 0));
+      send_all(waiters);
+      env.cycles(3000);
+      foreach (waiters[i]) if (waiters[i].responded) tb_report::error($sformatf("parked waiter answered %0d", waiters[i].rsp_status));
+      extra = env.make(100, OP_WAITNE, SZ_D, addr, probe.rsp_data, 0, 0, 0);
+      send_wait(extra);
+      if (extra.rsp_status != ST_RETRY) tb_report::error($sformatf("WAITNE in a full wait table answered %0d", extra.rsp_status));
+      writer = env.make(101, OP_SWAP, SZ_D, addr, fresh);
+      send_wait(writer);
+      wait_all(waiters, 5000);
+      foreach (waiters[i]) begin
+        if (waiters[i].rsp_status != ST_OK || waiters[i].rsp_data != fresh) begin
+          tb_report::error($sformatf("woken waiter answered %0d data %h", waiters[i].rsp_status, waiters[i].rsp_data));
+        end
+      end
+      env.drain();
+    endtask
+
+    task region_change_in_flight();
+      traffic_profile p = new();
+      bit [47:0] base = 48'h0000_9100_0000;
+      for (int i = 0; i < 24; i++) p.lines.push_back(line_t'(base >> 6) + line_t'(i * 5));
+      p.opcodes = 16'h03ff;
+      p.nr_pct = 20;
+      start();
+      env.set_region(2, base, base + 48'hffff, MODE_OWNED);
+      env.apply(16'h0004);
+      env.add_requesters(12, 400, 6, p);
+      repeat (4) begin
+        env.cycles(600);
+        env.set_region(2, base, base + 48'hffff, env.shadow[2].mode == MODE_OWNED ? MODE_PASSTHRU : MODE_OWNED);
+        env.apply(16'h0004);
+      end
+      env.wait_traffic();
+      env.drain();
+    endtask
+
+    task partial_eviction();
+      traffic_profile p = lines_profile(1024, 1);
+      p.nr_pct = 90;
+      p.words = 2;
+      cfg.snoop_permille = 30;
+      start();
+      env.add_requesters(16, 500, 8, p);
+      env.drain();
+    endtask
+
+    // ticket lock around a non-atomic increment: a lost wake-up hangs, a broken lock loses counts
+    task ticket_program(int rid, int rounds, bit [47:0] ticket, bit [47:0] serving, bit [47:0] counter);
+      for (int k = 0; k < rounds; k++) begin
+        tb_op o = env.make(rid, OP_ADD, SZ_D, ticket, 1);
+        bit [127:0] mine;
+        bit [127:0] now;
+        send_wait(o);
+        mine = o.rsp_data;
+        o = env.make(rid, OP_ADD, SZ_D, serving, 0);
+        send_wait(o);
+        now = o.rsp_data;
+        while (now != mine && tb_report::errors == 0) begin
+          o = env.make(rid, OP_WAITNE, SZ_D, serving, now);
+          send_wait(o);
+          if (o.rsp_status == ST_OK) now = o.rsp_data;
+          else begin
+            o = env.make(rid, OP_ADD, SZ_D, serving, 0);
+            send_wait(o);
+            now = o.rsp_data;
+          end
+        end
+        o = env.make(rid, OP_ADD, SZ_D, counter, 0);
+        send_wait(o);
+        o = env.make(rid, OP_SWAP, SZ_D, counter, o.rsp_data + 128'd1);
+        send_wait(o);
+        o = env.make(rid, OP_ADD, SZ_D, serving, 1);
+        send_wait(o);
+      end
+      programs_done++;
+    endtask
+
+    // read a word until it holds the wanted value, parking on WAITNE in between
+    task wait_until(int rid, bit [47:0] addr, bit [127:0] wanted);
+      tb_op o = env.make(rid, OP_ADD, SZ_D, addr, 0);
+      bit [127:0] now;
+      send_wait(o);
+      now = o.rsp_data;
+      while (now != wanted && tb_report::errors == 0) begin
+        o = env.make(rid, OP_WAITNE, SZ_D, addr, now);
+        send_wait(o);
+        if (o.rsp_status == ST_OK) now = o.rsp_data;
+        else begin
+          o = env.make(rid, OP_ADD, SZ_D, addr, 0);
+          send_wait(o);
+          now = o.rsp_data;
+        end
+      end
+    endtask
+
+    // slot n holds its state word at ring + 16n and its data word after it. State 2r means
+    // empty for round r, 2r + 1 full.
+    task producer(int rid, int items, bit [47:0] ring, bit [47:0] tail);
+      for (int k = 0; k < items; k++) begin
+        tb_op o = env.make(rid, OP_ADD, SZ_D, tail, 1);
+        bit [47:0] slot;
+        bit [63:0] round;
+        send_wait(o);
+        slot = ring + 48'(16 * (o.rsp_data % 128'(QUEUE_SLOTS)));
+        round = 64'(o.rsp_data / 128'(QUEUE_SLOTS));
+        wait_until(rid, slot, 128'(2 * round));
+        send_wait(env.make(rid, OP_SWAP, SZ_D, slot + 48'd8, {64'd0, 32'(rid), 32'(k)}));
+        send_wait(env.make(rid, OP_SWAP, SZ_D, slot, 128'(2 * round + 1)));
+      end
+      programs_done++;
+    endtask
+
+    task consumer(int rid, int items, bit [47:0] ring, bit [47:0] head);
+      for (int k = 0; k < items; k++) begin
+        tb_op o = env.make(rid, OP_ADD, SZ_D, head, 1);
+        bit [47:0] slot;
+        bit [63:0] round;
+        send_wait(o);
+        slot = ring + 48'(16 * (o.rsp_data % 128'(QUEUE_SLOTS)));
+        round = 64'(o.rsp_data / 128'(QUEUE_SLOTS));
+        wait_until(rid, slot, 128'(2 * round + 1));
+        o = env.make(rid, OP_ADD, SZ_D, slot + 48'd8, 0);
+        send_wait(o);
+        consumed[o.rsp_data[63:0]]++;
+        send_wait(env.make(rid, OP_SWAP, SZ_D, slot, 128'(2 * round + 2)));
+      end
+      programs_done++;
+    endtask
+
+    task producer_consumer();
+      bit [47:0] ring = 48'h8000_7100;
+      bit [47:0] head = 48'h8000_7200;
+      bit [47:0] tail = 48'h8000_7208;
+      int parties = 4;
+      int items = 24;
+      cfg.snoop_permille = 5;
+      cfg.agent_modify_pct = 0;
+      start();
+      for (int i = 0; i < QUEUE_SLOTS; i++) send_wait(env.make(60, OP_SWAP, SZ_D, ring + 48'(16 * i), 0));
+      send_wait(env.make(60, OP_SWAP, SZ_D, head, 0));
+      send_wait(env.make(60, OP_SWAP, SZ_D, tail, 0));
+      programs_done = 0;
+      consumed.delete();
+      for (int i = 0; i < parties; i++) begin
+        automatic int rid = i;
+        fork
+          producer(rid, items, ring, tail);
+          consumer(rid + 8, items, ring, head);
+        join_none
+      end
+      while (programs_done < 2 * parties && tb_report::errors == 0) env.cycles(1);
+      for (int p = 0; p < parties; p++) begin
+        for (int k = 0; k < items; k++) begin
+          bit [63:0] value = {32'(p), 32'(k)};
+          if (!consumed.exists(value) || consumed[value] != 1) begin
+            tb_report::error($sformatf("item %0d of producer %0d consumed %0d times", k, p,
+                                       consumed.exists(value) ? consumed[value] : 0));
+          end
+        end
+      end
+      env.drain();
+    endtask
+
+    task ticket_lock();
+      bit [47:0] ticket = 48'h8000_7000;
+      bit [47:0] serving = 48'h8000_7008;
+      bit [47:0] counter = 48'h8000_7040;
+      int parties = 8;
+      int rounds = 12;
+      tb_op o;
+      cfg.snoop_permille = 5;
+      cfg.agent_modify_pct = 0;
+      start();
+      send_wait(env.make(60, OP_SWAP, SZ_D, ticket, 0));
+      send_wait(env.make(60, OP_SWAP, SZ_D, serving, 0));
+      send_wait(env.make(60, OP_SWAP, SZ_D, counter, 0));
+      programs_done = 0;
+      for (int i = 0; i < parties; i++) begin
+        automatic int rid = i;
+        fork
+          ticket_program(rid, rounds, ticket, serving, counter);
+        join_none
+      end
+      while (programs_done < parties && tb_report::errors == 0) env.cycles(1);
+      o = env.make(60, OP_ADD, SZ_D, counter, 0);
+      send_wait(o);
+      if (o.rsp_data != 128'(parties * rounds)) begin
+        tb_report::error($sformatf("counter %0d after %0d locked increments", o.rsp_data, parties * rounds));
+      end
+      env.drain();
+    endtask
+
+    task run(string name);
+      case (name)
+        "directed_amoadd":        directed_amoadd();
+        "rand_amoadd_few_lines":  rand_amoadd_few_lines();
+        "rand_amoadd_many_lines": rand_amoadd_many_lines();
+        "rand_all_ops":           rand_all_ops();
+        "rand_init":              rand_init();
+        "rand_set_conflict":      rand_set_conflict();
+        "cas_q_upper_fail":       cas_q_upper_fail();
+        "errors":                 errors();
+        "backpressure":           backpressure();
+        "reset_mid_traffic":      reset_mid_traffic();
+        "snoop_random":           snoop_random();
+        "snoop_during_rerequest": snoop_during_rerequest();
+        "passthru":               passthru();
+        "perf_hot_counter":       perf_hot_counter();
+        "perf_random_lines":      perf_random_lines();
+        "perf_snoop_latency":     perf_snoop_latency();
+        "ticket_lock":            ticket_lock();
+        "producer_consumer":      producer_consumer();
+        "barrier":                barrier();
+        "waitne_write":           waitne_write();
+        "waitne_timeout":         waitne_timeout();
+        "waitne_snoop":           waitne_snoop();
+        "wait_table_full":        wait_table_full();
+        "region_change_in_flight": region_change_in_flight();
+        "partial_eviction":       partial_eviction();
+        default: tb_report::error($sformatf("unknown test %s", name));
+      endcase
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,4 @@
+dv/tb/tb.vlt
+dv/tb/fau_tb_if.sv
+dv/tb/fau_tb_pkg.sv
+dv/tb/fau_tb.sv
