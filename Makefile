@@ -9,11 +9,11 @@ SLANG      ?= slang
 
 RTL_FILES  := $(shell cat rtl/fau.f)
 CHK_FILES  := $(wildcard rtl/chk/*.sv)
-TB_FILES   := $(shell cat dv/tb/tb.f 2>/dev/null)
-VFLAGS     := --timing --assert -Wall -Wno-fatal -Irtl -CFLAGS -O1 \
+TB_FILES   := $(shell cat dv/tb/tb.f)
+VFLAGS     := --timing --assert -Wno-fatal -Irtl -CFLAGS -O1 --timescale 1ns/1ps \
               --x-assign unique --x-initial unique -j $(JOBS)
 
-.PHONY: all lint elab test test-top test-unit model synth clean
+.PHONY: all lint elab test test-top test-unit model synth mutants clean
 
 all: lint elab test
 
@@ -28,14 +28,41 @@ elab:
 
 $(BUILD)/tb/Vfau_tb: $(RTL_FILES) $(CHK_FILES) $(TB_FILES)
 	mkdir -p $(BUILD)/tb
-	$(VERILATOR) --binary $(VFLAGS) -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --top-module fau_tb \
-	  --Mdir $(BUILD)/tb -o Vfau_tb $(RTL_FILES) $(CHK_FILES) $(TB_FILES) > $(BUILD)/tb/build.log 2>&1 \
+	$(VERILATOR) --binary $(VFLAGS) --top-module fau_tb --Mdir $(BUILD)/tb -o Vfau_tb \
+	  -f rtl/fau.f -f dv/tb/tb.f $(CHK_FILES) > $(BUILD)/tb/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/tb/build.log; exit 1; }
+
+UNITS          := sched store sync
+UNIT_TOP_sched := fau_sched_tb
+UNIT_TOP_store := fau_store_tb
+UNIT_TOP_sync  := tb_fau_sync
+
+$(BUILD)/unit/%/Vunit: $(RTL_FILES) $(CHK_FILES) $(wildcard dv/unit/*/*)
+	mkdir -p $(BUILD)/unit/$*
+	$(VERILATOR) --binary $(VFLAGS) --top-module $(UNIT_TOP_$*) -Idv/unit/$* --Mdir $(BUILD)/unit/$* \
+	  -o Vunit -f dv/unit/$*/$*.f > $(BUILD)/unit/$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 
 test-top: $(BUILD)/tb/Vfau_tb
 	dv/run_tests.sh $(BUILD)/tb/Vfau_tb dv/tests/cases/top.list $(BUILD)/tb/logs
 
-test: test-top
+test-unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vunit)
+	for u in $(UNITS); do \
+	  dv/run_tests.sh $(BUILD)/unit/$$u/Vunit dv/tests/cases/$$u.list $(BUILD)/unit/$$u/logs; \
+	done
+
+# every list runs even when an earlier one fails, and the last line counts them all
+test: $(BUILD)/tb/Vfau_tb $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vunit)
+	rm -f $(BUILD)/summary
+	status=0; \
+	for u in $(UNITS); do \
+	  SUMMARY=$(BUILD)/summary dv/run_tests.sh $(BUILD)/unit/$$u/Vunit dv/tests/cases/$$u.list \
+	    $(BUILD)/unit/$$u/logs || status=1; \
+	done; \
+	SUMMARY=$(BUILD)/summary dv/run_tests.sh $(BUILD)/tb/Vfau_tb dv/tests/cases/top.list \
+	  $(BUILD)/tb/logs || status=1; \
+	awk '{p += $$1; f += $$2} END {printf "%d passed, %d failed\n", p, f}' $(BUILD)/summary; \
+	exit $$status
 
 model:
 	command -v rumur > /dev/null || { apt-get update && apt-get install -y rumur; }
@@ -46,6 +73,19 @@ model:
 	  if ! $(BUILD)/model/$$m > $(BUILD)/model/$$m.log 2>&1 || ! grep -q 'No error found' $(BUILD)/model/$$m.log; then \
 	    tail -40 $(BUILD)/model/$$m.log; exit 1; fi; \
 	done
+
+mutants:
+	dv/mutants/run.sh $(BUILD)/mutants
+
+FLOW_MAKE = TMPDIR=/tmp $(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile \
+            DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=. NUM_CORES=$(SYNTH_CORES)
+SYNTH_CORES ?= 4
+
+synth:
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
+	rm -rf $(BUILD)/synth && mkdir -p $(BUILD)/synth
+	$(FLOW_MAKE) synth
+	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
 
 clean:
 	rm -rf $(BUILD)

@@ -21,7 +21,7 @@ while read -r name seed extra; do
   rc=$?
   took=$((SECONDS - start))
   perf=$(grep -h '^PERF ' "$log" | cut -d' ' -f2- | tr '\n' ' ')
-  if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED$' "$log" && ! grep -q '^ERROR' "$log"; then
+  if [[ $rc -eq 0 ]] && grep -qE '^(TEST PASSED|[1-9][0-9]* passed, 0 failed)$' "$log" && ! grep -q '^ERROR' "$log"; then
     passed=$((passed + 1))
     printf 'PASS  %-26s seed %-6s %4ss %s\n' "$name" "$seed" "$took" "$perf"
   else
@@ -34,4 +34,5 @@ while read -r name seed extra; do
 done < "$list"
 
 echo "$passed passed, $failed failed"
+[[ -z "${SUMMARY:-}" ]] || echo "$passed $failed" >> "$SUMMARY"
 [[ $failed -eq 0 && $passed -gt 0 ]]

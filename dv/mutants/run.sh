@@ -1,0 +1,134 @@
+#!/usr/bin/env bash
+# usage: run.sh [build folder] [mutant id ...]
+# Results go to <build folder>/results.tsv as killed, survived, build-error,
+# timeout, line-gone, no-test or baseline-fails. Only a failing test, an
+# assertion or a testbench watchdog on a test that passes unmutated is a kill.
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=$(mkdir -p "${1:-$root/build/mutants}" && cd "${1:-$root/build/mutants}" && pwd)
+shift || true
+table=$root/dv/mutants/mutants.tsv
+limit=${MUTANT_TIMEOUT:-900}
+workers=${MUTANT_WORKERS:-4}
+jobs=$(( $(nproc) / workers > 0 ? $(nproc) / workers : 1 ))
+
+results=$build/results.tsv
+printf 'id\tresult\tseconds\n' > "$results"
+
+# a private tree: mutated copy of rtl/, the rest shared read-only
+prepare() {
+  local work=$1 file=$2 line=$3 old=$4 new=$5 text indent
+  rm -rf "$work"
+  mkdir -p "$work"
+  cp -r "$root/rtl" "$work/rtl"
+  ln -s "$root/dv" "$work/dv"
+  ln -s "$root/Makefile" "$work/Makefile"
+  [[ -n "$file" ]] || return 0
+  text=$(sed -n "${line}p" "$work/$file")
+  [[ "$(sed -E 's/^[[:space:]]+//; s/[[:space:]]+$//' <<< "$text")" == "$old" ]] || return 1
+  indent=${text%%[![:space:]]*}
+  MUT_LINE=$line MUT_TEXT="$indent$new" perl -i -pe '$_ = "$ENV{MUT_TEXT}\n" if $. == $ENV{MUT_LINE}' \
+    "$work/$file"
+}
+
+# build the simulator a test needs, echo its path
+build_sim() {
+  local work=$1 test=$2 unit
+  if [[ $test == dv/unit/* ]]; then
+    unit=${test#dv/unit/}
+    make -C "$work" BUILD="$work/build" JOBS="$jobs" "$work/build/unit/$unit/Vunit" > "$work/build.log" 2>&1 \
+      || return 1
+    echo "$work/build/unit/$unit/Vunit"
+  else
+    make -C "$work" BUILD="$work/build" JOBS="$jobs" "$work/build/tb/Vfau_tb" > "$work/build.log" 2>&1 \
+      || return 1
+    echo "$work/build/tb/Vfau_tb"
+  fi
+}
+
+# run the test, echo passed, failed, timeout, no-test or exit-N
+run_test() {
+  local work=$1 test=$2 sim=$3 list name seed extra rc log
+  log=$work/test.log
+  if [[ $test == dv/unit/* ]]; then
+    list=$root/dv/tests/cases/${test#dv/unit/}.list
+    name=""
+  else
+    list=$root/dv/tests/cases/top.list
+    name=$test
+  fi
+  read -r _ seed extra < <(awk -v t="$name" 't == "" || $1 == t {print; exit}' "$list")
+  [[ -n "${seed:-}" ]] || { echo no-test; return; }
+  # shellcheck disable=SC2086
+  timeout "$limit" "$sim" +TEST="$name" +verilator+rand+reset+2 +verilator+seed+"$seed" $extra \
+    > "$log" 2>&1 < /dev/null
+  rc=$?
+  if [[ $rc -eq 124 ]]; then
+    echo timeout
+  elif grep -qE '^ERROR|^TEST FAILED|%Error|%Fatal|[Aa]ssertion failed|^[0-9]+ passed, [1-9]' "$log"; then
+    echo failed
+  elif [[ $rc -eq 0 ]]; then
+    echo passed
+  else
+    echo "exit-$rc"
+  fi
+}
+
+# one mutant, or the unmutated baseline of a test when the id is a test name
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 work result start=$SECONDS sim
+  work=$build/${id//\//_}
+  if ! prepare "$work" "$file" "$line" "$old" "$new"; then
+    result=line-gone
+  elif ! sim=$(build_sim "$work" "$test"); then
+    result=build-error
+  else
+    result=$(run_test "$work" "$test" "$sim")
+  fi
+  rm -rf "$work/rtl" "$work/build"
+  printf '%s\t%s\t%s\n' "$id" "$result" "$((SECONDS - start))"
+}
+
+rows=$(awk -F'\t' '$1 ~ /^M[0-9]+$/' "$table")
+if [[ $# -gt 0 ]]; then
+  rows=$(awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")' <<< "$rows")
+fi
+[[ -n "$rows" ]] || { echo "no mutant rows"; exit 1; }
+
+# baselines first, each test unmutated
+declare -A baseline
+tests=$(cut -f7 <<< "$rows" | sort -u)
+for test in $tests; do
+  run_one "base_$test" "" "" "" "" "$test" > "$build/base_${test//\//_}.result" &
+  while (( $(jobs -r | wc -l) >= workers )); do wait -n; done
+done
+wait
+for test in $tests; do
+  baseline[$test]=$(cut -f2 "$build/base_${test//\//_}.result")
+  echo "baseline $test: ${baseline[$test]}"
+done
+
+# mutants, a few at a time
+while IFS=$'\t' read -r id unit file line old new test; do
+  if [[ ${baseline[$test]} != passed ]]; then
+    printf '%s\tbaseline-fails\t0\n' "$id" > "$build/$id.result"
+    continue
+  fi
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" > "$build/$id.result" &
+  while (( $(jobs -r | wc -l) >= workers )); do wait -n; done
+done <<< "$rows"
+wait
+
+while IFS=$'\t' read -r id unit _ _ _ _ test; do
+  IFS=$'\t' read -r _ result seconds < "$build/$id.result"
+  case $result in
+    failed) result=killed ;;
+    passed) result=survived ;;
+  esac
+  printf '%s\t%s\t%s\n' "$id" "$result" "$seconds" >> "$results"
+  printf '%-4s %-7s %-12s %s\n' "$id" "$unit" "$result" "$test"
+done <<< "$rows"
+
+awk -F'\t' 'NR > 1 {n[$2]++} END {for (r in n) printf "%s %d\n", r, n[r]}' "$results" | sort
+awk -F'\t' 'NR > 1 {rows++; if ($2 != "killed") bad = 1} END {exit bad || rows == 0}' "$results"
