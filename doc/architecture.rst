@@ -17,22 +17,39 @@ Sizes
 -----
 
 Every size is a parameter of ``fau_pkg``. The shipped block uses the defaults.
+RAMs sit behind ``fau_ram_1p`` and ``fau_ram_1r1w``, which map to the ASAP7
+fakeram and fakeregfile macros in synthesis (29 macros in all).
 
-================================  ==========  =====================================
-Item                              Default     Implementation
-================================  ==========  =====================================
-request buffer                    128         4 x ``fau_ram_1r1w`` 128 x 64 + 2 more, next pointers in flops
-arrival queue                     128         3 x ``fau_ram_1r1w`` 128 x 64 (header, entry, addend)
-line table                        64          flops
-owned-line store                  64 x 8      data 8 x ``fau_ram_1p`` 256 x 128, tags 8 x ``fau_ram_1r1w`` 64 x 64
-partials                          8 x 8 lanes flops
-fill landing buffer               2 lines     flops
-ownership trackers                48          flops
-barrier contexts                  64          flops
-wait table                        256         keys in flops, payload and deadlines in ``fau_ram_1p``
-region table                      16          flops, shadow and active copy
-error log                         8           flops
-================================  ==========  =====================================
+======================  ===========  ==================================================
+Item                    Default      Implementation
+======================  ===========  ==================================================
+request buffer          128          ``fau_ram_1r1w`` 128 x 359 (6 register files)
+arrival queue           128          ``fau_ram_1r1w`` 128 x 174 (3 register files)
+line table              64           flops, next pointers 128 x 7 in flops
+owned-line store        64 x 8 ways  data 8 x ``fau_ram_1p`` 256 x 128, tags 8 x
+                                     ``fau_ram_1r1w`` 64 x 64, state and LRU in flops
+partials                8 x 8 lanes  flops
+fill landing buffer     2 lines      flops
+write-back buffer       4 lines      flops
+ownership trackers      48           flops
+ReadOwn and CompAck     64 each      2 x ``fau_ram_1r1w`` 64 x 64
+queues
+barrier contexts        64           flops
+wait table              256          keys and flags in flops, payload ``fau_ram_1p``
+                                     256 x 128, deadlines ``fau_ram_1p`` 256 x 32
+region table            16           flops, shadow and active copy
+error log               8            flops
+======================  ===========  ==================================================
+
+The arrival queue exists because arrivals cannot be stalled, as they come with
+credits, while dispatch can be (a full line table, an
+error response without a response credit, an apply), so every accepted request
+must wait somewhere in arrival order. A register file costs far less than 128
+headers in flops. The write-back buffer holds four lines because
+victim reads rank last in bank arbitration and a line holds its slot for six
+cycles or more. With three lines the random-miss test reached 0.443 operations
+per cycle and with four 0.480 (``perf_random_lines``). Two lines were not
+measured.
 
 Units
 -----
@@ -53,6 +70,94 @@ Module             Job
 ``fau_regs``       APB register file, region table, apply, error log, interrupt
 ``fau_ready_ctrl`` reset synchronizer and the ready output
 =================  ==================================================================
+
+Pipelines
+---------
+
+Ingress
+~~~~~~~
+
+A flit is registered in stage A, written into the request buffer at a free
+entry (a 128-bit free map with a find-first tree) and its header, entry and
+low operand are appended to the arrival queue. The arrival queue is popped in
+order through a three-deep prefetch into three registered stages: decode and
+alignment, the region compare against the 16 active regions, and routing with a
+skid register. Routing sends good requests to the scheduler, barriers to the
+synchronization unit and failed requests to egress and the error log. Up to
+three entries are freed per cycle (issue, merge, ingress itself), and credits
+owed are returned one per cycle.
+
+Scheduler
+~~~~~~~~~
+
+The input stage takes a snoop before a request. The CAM stage compares the
+line with the 64 entries and registers the match vector. Allocations made
+while a request waits are forwarded into that vector, so a match is never
+stale. The action stage appends to an entry's list, allocates an entry and
+sends its lookup, or holds the input (no free entry, or a hit on the reserved
+entry). The issue stage picks one eligible line per cycle: a line whose fill
+has just been installed first, else the current line for up to 16 ops in a
+row, else the next line round-robin. A line is eligible when it is READY, its
+head op's bank is not held and an egress slot is free.
+
+ALU
+~~~
+
+=====  ==================================================================
+Stage  Work
+=====  ==================================================================
+I      scheduler issue register, request buffer read
+R      flit captured, bank read unless an older op of the row is in D, X or W
+D      row data from the bank, or from W or the last row written
+X      operation on 32, 64 or 128 bits, merged into the row
+W      row write, response or synchronization event
+=====  ==================================================================
+
+Back-to-back ops on one row take their operand from X's own result register.
+This loop holds the forward mux, a 64-bit Kogge-Stone adder cut at bit 32 for
+word operations, the compare for MIN, MAX and CAS, the result select and the
+row merge. MIN and MAX use the same adder as ADD with the operand inverted in
+stage D, so no inversion sits in the loop. A refused bank read holds R and I.
+
+Store
+~~~~~
+
+The tag pipeline is three cycles long: tag RAM read, compare and victim
+choice, result. Installs and invalidations that happen while a lookup is in
+flight are bypassed into it. Every bank access is ranked per cycle as ALU
+write, snoop read, ALU read, fill write, victim or release read, fold access.
+Fill beats are written into their two banks as soon as they arrive, and a line
+installs in arrival order in the cycle after its last row write, once its
+victim has been read out. Victim, release and snoop reads go through the fold
+adder into the write-back buffer or a separate snoop buffer. Two victim reads
+can be in progress at once.
+
+Ownership agent
+~~~~~~~~~~~~~~~
+
+ReadOwn and CompAck requests wait in two 64-entry queues in register files.
+A ReadOwn is sent when a tracker is free. Fill beats pass straight to the
+landing buffer, and the tracker is freed with the second beat. The snoop
+sequencer takes one snoop at a time and forwards the scheduler's verdict or
+the store's two data beats.
+
+Synchronization unit
+~~~~~~~~~~~~~~~~~~~~
+
+Events enter a 16-deep queue that takes two per cycle and raises the
+scheduler throttle at six. The payload RAM port serves, in this order,
+answers, events, barrier arrivals and recheck reads. The time-out sweep reads
+one deadline per cycle. A park writes its deadline at most once every three
+cycles, so that a full sweep takes at most 384 cycles and a time-out is
+answered within its 512-cycle window.
+
+Clocking and reset
+------------------
+
+The block has one clock. ``rst_n`` resets every flop asynchronously and is
+released through a two-flop synchronizer. ``fau_ready`` rises 16 cycles after
+the synchronized release. RAM contents are never reset and nothing reads a
+RAM word before writing it.
 
 Unit boundaries
 ---------------

@@ -1,0 +1,100 @@
+# Gersau-FAU
+
+Gersau-FAU is a far-atomics and synchronization unit for one home-node slice
+of a coherent many-core fabric. It executes RISC-V style AMOs on 32 and 64
+bits, 64- and 128-bit compare-and-swap, hardware barriers and WAITNE waits,
+one per cycle, on lines that it owns. Its ownership agent obtains those lines
+from the home node. The RTL is SystemVerilog for ASAP7 at 400 MHz.
+
+```
+ APB <--> fau_regs              request flits              responses
+            | region table           |                         ^
+            | error log, apply       v                         |
+            +----------------> fau_ingress --- errors ----> fau_egress
+                                 |      |                    ^ ^ ^
+                                 |      +-- barriers --+     | | |
+                                 v                     v     | | |
+                               fau_sched <-- rechecks -- fau_sync
+                                 |  |                    ^   |
+                                 |  +-- merge completions ---|-+
+                                 v                       |   |
+                               fau_alu --- sync events --+   |
+                                 |  +----- responses --------+
+                                 v
+                               fau_store
+                                 |
+                               fau_agent
+                                 |
+              ReadOwn, CompAck, fill, write-back, snoop, snoop response
+```
+
+## Features
+
+- Request channel with 128 credits and a 128-entry request buffer. Opcode,
+  alignment and region checks with error responses and an eight-entry error
+  log.
+- SWAP, ADD, AND, OR, XOR, MIN, MAX, MINU and MAXU on 32 and 64 bits, each
+  also non-returning. CAS.D and CAS.Q.
+- Per-line arrival order through a 64-entry line table and per-line lists, and
+  one operation per cycle from a hot line through a one-cycle forwarding loop.
+- 32 KiB owned-line store (64 sets of 8 ways) in SRAM macros, with pseudo-LRU,
+  victim write-back and a two-line fill landing buffer.
+- Ownership agent with 48 trackers, a separate CompAck channel and a snoop
+  path that never waits for request credits.
+- OWNED and PASSTHRU regions (16), changed at run time with APPLY.
+- Merging of non-returning adds into per-line partials in OWNED regions.
+- 64 hardware barriers and a 256-entry wait table for WAITNE with write
+  wake-up, RECHECK on line loss, time-out and RETRY.
+- APB4 register file, described for software in `sw/fau_regs.h`.
+
+The specification is `doc/interface.rst`. The microarchitecture is in
+`doc/architecture.rst`, the protocol models in `doc/protocol.rst`, the design
+review in `doc/design_review.rst` and the testbench in `doc/verification.rst`.
+
+## Running
+
+The tools are those of the project's machine image: Verilator 5.052, Yosys
+with `read_slang`, slang, and for `make model` the Debian package rumur, which
+the target installs if it is missing.
+
+```
+make lint elab test
+```
+
+| target      | what it does                                                     |
+|-------------|------------------------------------------------------------------|
+| `lint`      | Verilator `-Wall` and slang on the shipped build, waivers in `rtl/lint.vlt` |
+| `elab`      | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `test`      | top-level and unit testbenches, every line of `dv/tests/cases/*.list` |
+| `mutants`   | the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` |
+| `model`     | the two Murphi models (outside CI)                               |
+| `synth`     | OpenROAD flow synthesis for ASAP7 and timing before placement (outside CI) |
+
+## Results
+
+| figure | target | measured | make target |
+|--------|--------|----------|-------------|
+| hot counter, 64 requesters, ops per cycle | at least 0.95 | 1.000 | `make test` (perf_hot_counter) |
+| random lines, 60-cycle fill, ops per cycle | at least 0.45 | 0.480 | `make test` (perf_random_lines) |
+| random lines, 96-cycle fill, ops per cycle | at least 0.45 | 0.481 | `make test` (perf_random_lines) |
+| snoop to a line with 64 ops queued, cycles | at most 24 | 18, 19 with background traffic | `make test` (perf_snoop_latency) |
+| protocol model `fau_home` | no violation | 412,115 states, no error | `make model` |
+| pipeline model `fau_pipe` | no violation | 677,724 states, no error | `make model` |
+
+## Known issues
+
+- `make synth` on the full design has not completed: ABC technology mapping of
+  the flattened design (about 358,000 generic cells) ran for more than 40
+  minutes without finishing. No cell count, slack or path of the full design
+  is known yet. The scheduler alone synthesized with +310 ps of setup slack
+  before placement, and the agent alone with +979 ps.
+- The scheduler alone maps to about 100,000 cells, mostly wide multiplexers
+  over the 64 line-table entries, so the layout will need reduced sizes or a
+  unit-by-unit run.
+- The ALU forwarding loop was estimated at 2.07 to 2.35 ns at the slow corner
+  on unsized cells, close to the 2.5 ns clock.
+- Coverage, SymbiYosys proofs, the gate-level run from an unknown state and
+  `make pnr` have not been run.
+- The reference model can report a false failure when an operation with no
+  effect is answered after a later operation on the same bytes. It never
+  reports a false pass.
