@@ -45,8 +45,8 @@ models). Top-level tests are those of ``dv/tests/cases/top.list``, and
        never answered and fills stall behind the refused one.
      - An access refused for two cycles holds its bank at issue for one cycle.
        Snoop reads rank next after the ALU write.
-     - perf_snoop_latency (seed 142, with background traffic), dv/unit/store.
-       make model checks the hold but cannot show starvation.
+     - perf_snoop_latency (seed 142, with background traffic), hot_row_bank,
+       dv/unit/store. make model checks the hold but cannot show starvation.
    * - DR-4
      - critical
      - A WAITNE parks on X and a producer's ADD.D.NR to X merges into a
@@ -55,7 +55,7 @@ models). Top-level tests are those of ``dv/tests/cases/top.list``, and
        bit if the bit is set late.
      - A watched line takes no merge, and a WAITNE folds any partial before
        it reads. The ALU sets the watched bit in the WAITNE's own W stage.
-     - waitne_write, dv/unit/sync. Not in the models.
+     - waitne_write, merge_watched, dv/unit/sync. Not in the models.
    * - DR-5
      - critical
      - AMOADD A issues, ADD.NR N merges while A is in the ALU, and AMOADD B
@@ -63,7 +63,7 @@ models). Top-level tests are those of ``dv/tests/cases/top.list``, and
        so A's update is lost and B returns a value that no order explains.
      - A merge needs no op of the line queued or in an ALU stage. Fold
        accesses have their own rank in bank arbitration.
-     - rand_all_ops, partial_eviction, make model
+     - merge_in_alu, rand_all_ops, partial_eviction, make model
    * - DR-6
      - critical
      - A PASSTHRU line is in RELEASE and its write-back is held by the home.
@@ -71,7 +71,7 @@ models). Top-level tests are those of ``dv/tests/cases/top.list``, and
        and an ADD.NR merges into the leaving line and is lost.
      - A region is busy while it has a request or any line table entry,
        RELEASE included. RELEASE, EVICTING and SNOOPED refuse merges.
-     - region_change_in_flight
+     - apply_during_release, region_change_in_flight
    * - DR-7
      - critical
      - A barrier's last arrival starts releasing 63 parked arrivals and a
@@ -81,7 +81,7 @@ models). Top-level tests are those of ``dv/tests/cases/top.list``, and
      - The last arrival marks every parked arrival release-pending in its own
        cycle, and each entry keeps its generation. A reset aborts only entries
        that are not release-pending.
-     - barrier, dv/unit/sync
+     - barrier_reset_release, barrier, dv/unit/sync
    * - DR-8
      - critical
      - The unit alone is reset while the fabric holds credits and the home has
@@ -125,30 +125,30 @@ models). Top-level tests are those of ``dv/tests/cases/top.list``, and
        overrun t + 512 or waiters with t = 0 hang.
      - Deadlines have their own RAM for the sweep. The payload RAM serves
        rechecks, parks and releases.
-     - waitne_timeout, wait_table_full, dv/unit/sync
+     - timeout_under_recheck, waitne_timeout, wait_table_full, dv/unit/sync
    * - SR-1
      - critical
      - A line is evicted or released while its last op is still in the ALU,
        so the op writes a way that has already left or been refilled.
      - The line stays pinned, and its way is never a victim, until the op has
        left W.
-     - make model (fau_pipe fails with the fix removed),
-       rand_amoadd_many_lines, passthru
+     - evict_last_op, wait_way_all_pinned, make model (fau_pipe fails
+       with the fix removed), rand_amoadd_many_lines, passthru
    * - SR-2
      - critical
      - A snoop arrives during a PASSTHRU release and finds the line resident,
        so the release and the snoop both return it.
      - The release marks the way EVICTING in the cycle it starts, and the
        snoop is answered miss after the first write-back beat.
-     - make model (fau_pipe fails with the fix removed). Top level not yet
-       covered.
+     - snoop_in_release, make model (fau_pipe fails with the fix removed)
    * - SR-3
      - critical
      - A snoop to an EVICTING line waits for a write-back that only starts
        when an unrelated ReadOwn is filled, and that fill can wait on the
        snoop.
      - The victim read and write-back start when the way becomes EVICTING.
-     - make model (cover points in both models), snoop_random
+     - snoop_evicting_blocked, make model (cover points in both models),
+       snoop_random
    * - SR-4
      - critical
      - CompAck shares the ReadOwn channel and sits behind a ReadOwn that the
@@ -156,7 +156,7 @@ models). Top-level tests are those of ``dv/tests/cases/top.list``, and
        sends only after that CompAck.
      - CompAck has its own channel, and the home accepts it without waiting
        for any other channel.
-     - make model (fau_home), backpressure
+     - compack_blocked_readown, make model (fau_home), backpressure
    * - SR-5
      - major
      - Requests queue on the reserved snoop entry, which then stays through a
@@ -164,7 +164,8 @@ models). Top-level tests are those of ``dv/tests/cases/top.list``, and
        entry.
      - Requests that hit the reserved entry wait at the scheduler input until
        the snoop ends.
-     - make model (fau_pipe fails with the fix removed), dv/unit/sched
+     - reserved_entry_fill, make model (fau_pipe fails with the fix
+       removed), dv/unit/sched
    * - SR-6
      - critical
      - A waiter times out while its recheck is in flight. The sweep and the
@@ -173,7 +174,7 @@ models). Top-level tests are those of ``dv/tests/cases/top.list``, and
      - Each wait entry carries a recheck-in-flight flag that both the sweep
        and the recheck result respect, so the entry gets one answer and a
        result never reaches a later occupant.
-     - waitne_timeout, dv/unit/sync
+     - timeout_under_recheck, waitne_timeout, dv/unit/sync
    * - HOME-1
      - critical
      - A snoop for line A crosses A's write-back, and the home grants A to the
@@ -181,8 +182,8 @@ models). Top-level tests are those of ``dv/tests/cases/top.list``, and
        meets the new fill before its CompAck.
      - The home grants no line to the unit while its snoop of that line is
        unanswered.
-     - make model (fau_home). Top level not yet covered, as the testbench
-       home must follow the rule and assert it.
+     - snoop_crossing_writeback (the testbench home asserts the rule), make
+       model (fau_home)
    * - PIPE-1
      - critical
      - A snoop lookup hits idle line A, and a merge lookup for A one slot
@@ -190,7 +191,7 @@ models). Top-level tests are those of ``dv/tests/cases/top.list``, and
      - The snoop takes the line's entry, or the reserved entry, in its CAM
        stage before it looks up, so a later add to the line queues or waits
        at the scheduler input.
-     - make model (fau_pipe). Top level not yet covered.
+     - snoop_then_request, make model (fau_pipe)
    * - PIPE-2
      - critical
      - An idle entry retires while the snoop lookup of its line is in flight
@@ -198,7 +199,7 @@ models). Top-level tests are those of ``dv/tests/cases/top.list``, and
        snoop read.
      - A snoop hit pins its way, and an entry neither retires nor starts a
        release while the snoop sequencer holds a snoop for its line.
-     - make model (fau_pipe). Top level not yet covered.
+     - snoop_then_request, make model (fau_pipe)
    * - PIPE-3
      - critical
      - An activation lookup for A follows the snoop lookup for A. The snoop
@@ -206,11 +207,11 @@ models). Top-level tests are those of ``dv/tests/cases/top.list``, and
        entry READY on the invalid way.
      - A snoop waits until the entry of its line has no lookup in flight
        before it sends its own lookup.
-     - make model (fau_pipe). Top level not yet covered.
+     - snoop_then_request, make model (fau_pipe)
    * - PIPE-4
      - critical
      - A snoop takes the entry of an add whose merge lookup is in flight. The
        entry comes back READY with its head still waiting for a merge and
        never issues.
      - As for PIPE-3, the snoop waits for the merge result.
-     - make model (fau_pipe). Top level not yet covered.
+     - snoop_then_request, make model (fau_pipe)

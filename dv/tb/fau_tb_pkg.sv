@@ -640,6 +640,11 @@ package fau_tb_pkg;
     int          wb_stall;
     int          snprsp_stall;
 
+    // channel holds set by directed tests
+    bit          req_hold;
+    bit          wb_hold;
+    bit          snprsp_hold;
+
     longint      last_snoop_latency = -1;
     longint      snoops_done;
     longint      line_outs;
@@ -647,6 +652,12 @@ package fau_tb_pkg;
     longint      readowns;
     longint      tracker_cycles;
     longint      busy_cycles;
+    longint      fills_deferred;
+    longint      held_misses;
+    longint      hit_snoops;
+    longint      acks_while_req_blocked;
+    int          line_out_count[line_t];
+    longint      line_out_first[line_t];
 
     function new(virtual fau_tb_if vif, tb_config cfg, ref_model model);
       this.vif = vif;
@@ -746,6 +757,8 @@ package fau_tb_pkg;
       h.fill_done = 0;
       held_set.delete(h.line);
       line_outs++;
+      line_out_count[h.line] = line_out_count.exists(h.line) ? line_out_count[h.line] + 1 : 1;
+      line_out_first[h.line] = first;
       model.line_out(h.line, data, first, tb_report::cycle);
       if (h.req_parked) begin
         h.req_parked = 0;
@@ -827,25 +840,30 @@ package fau_tb_pkg;
         return;
       end
 
-      vif.home_fau_req_ready = $urandom_range(99) < cfg.home_req_ready_pct;
+      vif.home_fau_req_ready = !req_hold && $urandom_range(99) < cfg.home_req_ready_pct;
       ack_stall = ($urandom_range(99) < cfg.home_ready_pct || ack_stall >= cfg.home_stall_max) ? 0 : ack_stall + 1;
       wb_stall = ($urandom_range(99) < cfg.home_ready_pct || wb_stall >= cfg.home_stall_max) ? 0 : wb_stall + 1;
       snprsp_stall = ($urandom_range(99) < cfg.home_ready_pct || snprsp_stall >= cfg.home_stall_max) ? 0 : snprsp_stall + 1;
       vif.home_fau_ack_ready = ack_stall == 0;
-      vif.home_fau_wb_ready = wb_stall == 0;
-      vif.home_fau_snprsp_ready = snprsp_stall == 0;
+      vif.home_fau_wb_ready = wb_stall == 0 && !wb_hold;
+      vif.home_fau_snprsp_ready = snprsp_stall == 0 && !snprsp_hold;
 
       // fill delivery, one fill at a time
       if (!fill_active) begin
         int pick = -1;
+        // no grant while a snoop of the line is unanswered
         foreach (fills[i]) begin
-          if ((snp_pending || snp_out) && fills[i].line == snp_line) continue;
+          if ((snp_pending || snp_out) && fills[i].line == snp_line) begin
+            if (fills[i].due <= tb_report::cycle) fills_deferred++;
+            continue;
+          end
           if (fills[i].due <= tb_report::cycle && (pick < 0 || fills[i].due < fills[pick].due)) pick = i;
         end
         if (pick >= 0) begin
           home_line h;
           fill_job = fills[pick];
           fills.delete(pick);
+          if ((snp_pending || snp_out) && fill_job.line == snp_line) error($sformatf("line %h granted during its snoop", snp_line));
           h = get(fill_job.line);
           fill_active = 1;
           fill_beat = 0;
@@ -913,6 +931,7 @@ package fau_tb_pkg;
 
       if (fill_active && vif.home_fau_fill_valid && vif.fau_home_fill_ready) begin
         home_line h = get(fill_job.line);
+        if ((snp_pending || snp_out) && fill_job.line == snp_line) error($sformatf("fill of line %h sent during its snoop", snp_line));
         if (fill_beat == 0) begin
           if (cfg.trace) $display("TRACE @%0d line %h fill tracker %0d %h", tb_report::cycle, fill_job.line, fill_job.trk, fill_line_data);
           model.line_in(fill_job.line, fill_line_data);
@@ -927,6 +946,7 @@ package fau_tb_pkg;
 
       if (vif.fau_home_ack_valid && vif.home_fau_ack_ready) begin
         home_line h = get(vif.fau_home_ack_line);
+        if (vif.fau_home_req_valid && !vif.home_fau_req_ready) acks_while_req_blocked++;
         if (h.acks_owed == 0) begin
           error($sformatf("CompAck for line %h without a grant", vif.fau_home_ack_line));
         end else begin
@@ -980,13 +1000,15 @@ package fau_tb_pkg;
       if (vif.fau_home_snprsp_valid && vif.home_fau_snprsp_ready) begin
         fau_snprsp_t r = vif.fau_home_snprsp;
         home_line h = get(snp_line);
-        if (snp_out && !snp_hit_beat0) last_snoop_latency = tb_report::cycle - snp_start;
+        // the snoop is answered with its last beat
+        if (snp_out && (snp_hit_beat0 || !r.hit)) last_snoop_latency = tb_report::cycle - snp_start;
         if (!snp_out) error("snoop response without a snoop");
         else if (r.id != snp_id) error($sformatf("snoop response id %0d, expected %0d", r.id, snp_id));
         else if (!snp_hit_beat0 && !r.hit) begin
           if (r.beat != 0) error("snoop miss with beat 1");
           if (h.state == HOME || snp_expect_miss) snoop_done(h);
           else begin
+            held_misses++;
             h.snoop_missed = 1;
             check_line(h);
           end
@@ -994,6 +1016,7 @@ package fau_tb_pkg;
           if (r.beat != 0) error("snoop hit starts with beat 1");
           if (h.state != HELD || h.req_parked || snp_expect_miss) error($sformatf("snoop hit for line %h that the unit does not hold", snp_line));
           snp_hit_beat0 = 1;
+          hit_snoops++;
           snp_beat0 = r.data;
           snp_first = tb_report::cycle;
         end else begin
@@ -1496,6 +1519,8 @@ package fau_tb_pkg;
     tb_config  cfg;
     int        programs_done;
     int        consumed[bit [63:0]];
+    bit        apply_done;
+    bit        reset_done;
     localparam int QUEUE_SLOTS = 8;
 
     function new(fau_env env);
@@ -2194,6 +2219,759 @@ package fau_tb_pkg;
       env.drain();
     endtask
 
+    function line_t set_line(int set, int index);
+      return owned_line(set + index * NUM_SETS);
+    endfunction
+
+    function bit held(line_t line);
+      return env.home.lines.exists(line) && env.home.lines[line].state == home_model::HELD;
+    endfunction
+
+    task wait_held(line_t line, int limit = 2000);
+      longint deadline = tb_report::cycle + longint'(limit);
+      while (!held(line) && tb_report::cycle < deadline) env.cycles(1);
+      if (!held(line)) tb_report::error($sformatf("line %h never held", line));
+    endtask
+
+    // make a line resident and idle
+    task touch(line_t line, int rid = 200);
+      send_wait(env.make(rid, OP_ADD, SZ_D, {line, 6'd0}, 0));
+      wait_held(line);
+    endtask
+
+    function bit snoop_idle();
+      return !env.home.snp_pending && !env.home.snp_out && env.home.force_queue.size() == 0;
+    endfunction
+
+    task wait_snoop_idle(int limit = 3000);
+      longint deadline = tb_report::cycle + longint'(limit);
+      while (!snoop_idle() && tb_report::cycle < deadline) env.cycles(1);
+      if (!snoop_idle()) tb_report::error("snoop not answered");
+    endtask
+
+    task wait_wb_valid(line_t line, int limit, output bit seen);
+      longint deadline = tb_report::cycle + longint'(limit);
+      seen = 0;
+      while (tb_report::cycle < deadline) begin
+        if (env.vif.fau_home_wb_valid && env.vif.fau_home_wb.line == line) begin
+          seen = 1;
+          return;
+        end
+        env.cycles(1);
+      end
+    endtask
+
+    function longint last_response(tb_op ops[$], line_t line);
+      longint last = -1;
+      foreach (ops[i]) if (ops[i].line == line && ops[i].rsp_cycle > last) last = ops[i].rsp_cycle;
+      return last;
+    endfunction
+
+    // eight lines of a set with queued ops and a ninth waiting for a way
+    task evict_last_op();
+      int close_evictions = 0;
+      longint closest = 1000000;
+      start();
+      for (int round = 0; round < 48; round++) begin
+        int set = round;
+        tb_op ops[$];
+        longint round_start = tb_report::cycle;
+        for (int k = 0; k < 9; k++) begin
+          int count = 1 + (k + round) % 4;
+          for (int n = 0; n < count; n++) begin
+            ops.push_back(env.make(k * 4 + n, OP_ADD, (n % 2) != 0 ? SZ_W : SZ_D,
+                                   {set_line(set, k), 6'(8 * ((k + n) % 8))}, {64'd0, rand64()}));
+          end
+        end
+        send_all(ops);
+        wait_all(ops, 5000);
+        env.cycles(50);
+        for (int k = 0; k < 8; k++) begin
+          line_t line = set_line(set, k);
+          if (env.home.line_out_first.exists(line) && env.home.line_out_first[line] > round_start) begin
+            longint gap = env.home.line_out_first[line] - last_response(ops, line);
+            if (gap < closest) closest = gap;
+            if (gap <= 8) close_evictions++;
+          end
+        end
+      end
+      $display("INFO  %0d victims written back within 8 cycles of their last response, closest %0d",
+               close_evictions, closest);
+      if (close_evictions < 4) tb_report::error($sformatf("only %0d victims chosen right behind their last op", close_evictions));
+      env.drain();
+    endtask
+
+    // sixteen lines of one set with long queues
+    task wait_way_all_pinned();
+      longint corner_cycles = 0;
+      start();
+      for (int round = 0; round < 6; round++) begin
+        int set = 40 + round;
+        tb_op ops[$];
+        longint deadline;
+        for (int n = 0; n < 7; n++) begin
+          for (int k = 0; k < 16; k++) begin
+            ops.push_back(env.make(k, OP_ADD, SZ_D, {set_line(set, k), 6'(8 * (n % 8))}, {64'd0, rand64()}));
+          end
+        end
+        send_all(ops);
+        deadline = tb_report::cycle + 20000;
+        while (tb_report::cycle < deadline) begin
+          int busy_held = 0;
+          int waiting = 0;
+          bit all_done = 1;
+          for (int k = 0; k < 16; k++) begin
+            line_t line = set_line(set, k);
+            bit pending = 0;
+            foreach (ops[i]) if (ops[i].line == line && ops[i].sent && !ops[i].responded) pending = 1;
+            foreach (ops[i]) if (!ops[i].responded) all_done = 0;
+            if (pending && env.home.lines.exists(line) && env.home.lines[line].state != home_model::HOME) busy_held++;
+            else if (pending && !(env.home.lines.exists(line) && env.home.lines[line].req_pending)) waiting++;
+          end
+          if (busy_held == NUM_WAYS && waiting > 0) corner_cycles++;
+          if (all_done) break;
+          env.cycles(1);
+        end
+        wait_all(ops, 100);
+      end
+      $display("INFO  %0d cycles with every way held by a busy line and another line waiting", corner_cycles);
+      if (corner_cycles == 0) tb_report::error("never saw every way of the set held by busy lines");
+      env.drain();
+    endtask
+
+    task setup_passthru(int n, bit [47:0] base);
+      env.set_region(n, base, base + 48'hffff, MODE_PASSTHRU);
+      env.apply(16'(1 << n));
+    endtask
+
+    // snoop of a PASSTHRU line whose write-back the home holds
+    task snoop_in_release();
+      bit [47:0] base = 48'h0000_9200_0000;
+      int corner_rounds = 0;
+      start();
+      setup_passthru(1, base);
+      for (int round = 0; round < 32; round++) begin
+        line_t line = line_t'(base >> 6) + line_t'(round * 3);
+        tb_op ops[$];
+        longint misses = env.home.held_misses;
+        bit held_during_snoop = 0;
+        for (int n = 0; n <= round % 3; n++) ops.push_back(env.make(n, OP_ADD, SZ_D, {line, 6'(16 * n)}, {64'd0, rand64()}));
+        env.home.wb_hold = 1;
+        send_all(ops);
+        wait_all(ops, 3000);
+        env.cycles(round % 6);
+        if (held(line)) env.home.force_queue.push_back(line);
+        for (int i = 0; i < 24; i++) begin
+          env.cycles(1);
+          if (env.home.snp_out && env.vif.fau_home_wb_valid && env.vif.fau_home_wb.line == line) held_during_snoop = 1;
+        end
+        env.home.wb_hold = 0;
+        wait_snoop_idle();
+        env.cycles(20);
+        if (held_during_snoop && env.home.held_misses > misses) corner_rounds++;
+        if (held(line)) tb_report::error($sformatf("PASSTHRU line %h still held after its release", line));
+      end
+      $display("INFO  %0d snoops answered miss while the write-back was held", corner_rounds);
+      if (corner_rounds < 8) tb_report::error($sformatf("only %0d snoops met a line in release", corner_rounds));
+      env.drain();
+    endtask
+
+    // snoop of a victim while the home refuses ReadOwn
+    task snoop_evicting_blocked();
+      int corner_rounds = 0;
+      start();
+      for (int round = 0; round < 16; round++) begin
+        int set = 16 + round;
+        tb_op o;
+        longint readowns;
+        longint deadline;
+        bit found = 0;
+        bit taken;
+        line_t victim;
+        for (int k = 0; k < 8; k++) touch(set_line(set, k));
+        env.cycles(20);
+        readowns = env.home.readowns;
+
+        // hold the victim's first beat so that the snoop finds it EVICTING
+        env.home.req_hold = 1;
+        env.home.wb_hold = 1;
+        o = env.make(1, OP_ADD, SZ_D, {set_line(set, 8), 6'd0}, 1);
+        env.issue(o);
+        deadline = tb_report::cycle + 200;
+        while (!found && tb_report::cycle < deadline) begin
+          env.cycles(1);
+          for (int k = 0; k < 8; k++) begin
+            if (env.vif.fau_home_wb_valid && env.vif.fau_home_wb.line == set_line(set, k)) begin
+              found = 1;
+              victim = set_line(set, k);
+            end
+          end
+        end
+        if (!found) tb_report::error($sformatf("round %0d: no victim written back while ReadOwn was held", round));
+        else env.home.force_queue.push_back(victim);
+        env.cycles(2 + round % 8);
+        taken = env.home.snp_out;
+        env.home.wb_hold = 0;
+        deadline = tb_report::cycle + 300;
+        while (!snoop_idle() && tb_report::cycle < deadline) env.cycles(1);
+        if (!snoop_idle()) tb_report::error($sformatf("round %0d: snoop of the victim waits for the held ReadOwn", round));
+        if (taken && !o.responded && env.home.readowns == readowns) corner_rounds++;
+        env.home.req_hold = 0;
+        wait_answer(o);
+        wait_snoop_idle();
+      end
+      $display("INFO  %0d snoops taken while the victim was evicting and ReadOwn was held", corner_rounds);
+      if (corner_rounds < 12) tb_report::error($sformatf("only %0d snoops met an evicting victim", corner_rounds));
+      env.drain();
+    endtask
+
+    // CompAcks owed while the home refuses ReadOwn
+    task compack_blocked_readown();
+      tb_op first[$];
+      tb_op second[$];
+      longint base;
+      longint deadline;
+      start();
+      base = env.home.readowns;
+      for (int i = 0; i < 40; i++) first.push_back(env.make(i, OP_ADD, SZ_D, {owned_line(1000 + i), 6'd0}, 1));
+      send_all(first);
+      deadline = tb_report::cycle + 2000;
+      while (env.home.readowns < base + 40 && tb_report::cycle < deadline) env.cycles(1);
+      env.home.req_hold = 1;
+      for (int i = 0; i < 40; i++) second.push_back(env.make(64 + i, OP_ADD, SZ_D, {owned_line(2000 + i), 6'd0}, 1));
+      send_all(second);
+      env.cycles(2000);
+      foreach (first[i]) if (!first[i].responded) tb_report::error($sformatf("%s: unanswered while ReadOwn was refused", first[i].describe()));
+      $display("INFO  %0d CompAcks accepted while a ReadOwn was refused", env.home.acks_while_req_blocked);
+      if (env.home.acks_while_req_blocked < 20) begin
+        tb_report::error($sformatf("only %0d CompAcks met a refused ReadOwn", env.home.acks_while_req_blocked));
+      end
+      env.home.req_hold = 0;
+      wait_all(second, 5000);
+      env.drain();
+    endtask
+
+    task timed_snoop(line_t line, output longint latency);
+      latency = -1;
+      if (!held(line)) begin
+        tb_report::error($sformatf("line %h not held for its snoop", line));
+        return;
+      end
+      env.home.force_queue.push_back(line);
+      env.cycles(1);
+      wait_snoop_idle();
+      latency = env.home.last_snoop_latency;
+    endtask
+
+    // 63 line table entries in FILL, then snoops of idle lines
+    task reserved_entry_fill();
+      start();
+      for (int round = 0; round < 2; round++) begin
+        line_t first_line = owned_line(3000 + 2 * round);
+        line_t second_line = owned_line(3001 + 2 * round);
+        tb_op fills[$];
+        tb_op late;
+        longint latency;
+        int waiting = 0;
+        cfg.fill_latency = 60;
+        touch(first_line);
+        touch(second_line);
+        env.cycles(20);
+        cfg.fill_latency = 1500;
+        for (int i = 0; i < 63; i++) fills.push_back(env.make(i, OP_ADD, SZ_D, {owned_line(4000 + 64 * round + i), 6'd0}, 1));
+        send_all(fills);
+        env.cycles(200);
+        foreach (fills[i]) if (fills[i].sent && !fills[i].responded) waiting++;
+        if (waiting != 63 || env.home.trk_line.num() != NUM_TRACKERS) begin
+          tb_report::error($sformatf("%0d lines waiting for fills and %0d trackers busy at the snoop", waiting, env.home.trk_line.num()));
+        end
+
+        env.home.force_queue.push_back(first_line);
+        env.cycles(1 + 2 * round);
+        late = env.make(100, OP_ADD, SZ_D, {first_line, 6'd8}, 1);
+        env.issue(late);
+        wait_snoop_idle();
+        latency = env.home.last_snoop_latency;
+        $display("INFO  round %0d: snoop with a request behind it answered in %0d cycles", round, latency);
+        if (latency > 32) tb_report::error($sformatf("snoop of an idle line answered after %0d cycles", latency));
+        if (late.send_cycle > env.home.snp_start + latency) tb_report::error("request reached the unit after the snoop answer");
+
+        timed_snoop(second_line, latency);
+        $display("INFO  round %0d: next snoop answered in %0d cycles", round, latency);
+        if (latency > 32) tb_report::error($sformatf("snoop after a queued request answered after %0d cycles", latency));
+        fills.push_back(late);
+        wait_all(fills, 8000);
+      end
+      cfg.fill_latency = 60;
+      env.drain();
+    endtask
+
+    // snoop of an idle line and requests to it a few cycles apart
+    task snoop_then_request();
+      int crossed = 0;
+      int round = 0;
+      start();
+      for (int kind = 0; kind < 3; kind++) begin
+        for (int offset = -1; offset <= 3; offset++) begin
+          for (int repeat_index = 0; repeat_index < 4; repeat_index++) begin
+            line_t line = owned_line(5000 + round);
+            tb_op ops[$];
+            longint hits = env.home.hit_snoops;
+            longint answer;
+            round++;
+            touch(line);
+            env.cycles(repeat_index);
+            case (kind)
+              0: ops.push_back(env.make(7, OP_ADD, SZ_D, {line, 6'd8}, {64'd0, rand64()}));
+              1: ops.push_back(env.make(7, OP_ADD, SZ_D, {line, 6'd8}, {64'd0, rand64()}, 0, 1));
+              default: begin
+                ops.push_back(env.make(7, OP_ADD, SZ_D, {line, 6'd8}, {64'd0, rand64()}, 0, 1));
+                ops.push_back(env.make(7, OP_ADD, SZ_D, {line, 6'd8}, {64'd0, rand64()}));
+                ops.push_back(env.make(7, OP_ADD, SZ_W, {line, 6'd16}, {64'd0, rand64()}, 0, 1));
+              end
+            endcase
+            if (offset < 0) begin
+              send_all(ops);
+              env.cycles(1);
+              env.home.force_queue.push_back(line);
+            end else begin
+              env.home.force_queue.push_back(line);
+              env.cycles(offset);
+              send_all(ops);
+            end
+            env.cycles(1);
+            wait_snoop_idle();
+            answer = env.home.snp_start + env.home.last_snoop_latency;
+            wait_all(ops, 3000);
+            if (env.home.hit_snoops > hits && ops[0].send_cycle >= env.home.snp_start && ops[0].send_cycle <= answer) crossed++;
+          end
+        end
+      end
+      $display("INFO  %0d of %0d requests reached the unit during a snoop hit", crossed, round);
+      if (crossed < 20) tb_report::error($sformatf("only %0d requests met a snoop in flight", crossed));
+      env.drain();
+    endtask
+
+    // eviction and re-request while the home's snoop of the line is unanswered
+    task snoop_crossing_writeback();
+      int crossed = 0;
+      start();
+      cfg.fill_latency = 4;
+      for (int round = 0; round < 16; round++) begin
+        int set = 32 + round;
+        line_t victim = set_line(set, 0);
+        tb_op ops[$];
+        bit seen;
+        longint deferred_before = env.home.fills_deferred;
+        for (int k = 0; k < 8; k++) touch(set_line(set, k));
+        env.cycles(20);
+        ops.push_back(env.make(1, OP_ADD, SZ_D, {set_line(set, 8), 6'd0}, 1));
+        send_all(ops);
+        env.cycles(1 + round % 3);
+        ops.push_back(env.make(2, OP_ADD, SZ_D, {victim, 6'd8}, 1));
+        env.issue(ops[1]);
+        wait_wb_valid(victim, 400, seen);
+        if (seen && held(victim)) begin
+          env.home.wb_hold = 1;
+          env.home.snprsp_hold = 1;
+          env.home.force_queue.push_back(victim);
+          env.cycles(3);
+          env.home.wb_hold = 0;
+          env.cycles(8);
+          env.home.snprsp_hold = 0;
+        end
+        wait_snoop_idle();
+        wait_all(ops, 3000);
+        if (env.home.fills_deferred > deferred_before) crossed++;
+      end
+      cfg.fill_latency = 60;
+      $display("INFO  %0d rounds held a grant behind an unanswered snoop", crossed);
+      if (crossed < 4) tb_report::error($sformatf("only %0d snoops crossed a write-back and a re-request", crossed));
+      env.drain();
+    endtask
+
+    // snoops to rows in the bank of a hot counter
+    task hot_row_bank();
+      traffic_profile hot = new();
+      traffic_profile other = new();
+      longint worst = 0;
+      start();
+      hot.lines.push_back(owned_line(6000));
+      hot.words = 1;
+      hot.word_pct = 0;
+      for (int j = 1; j < 16; j++) other.lines.push_back(owned_line(6000 + 2 * j));
+      other.words = 1;
+      other.word_pct = 0;
+      foreach (other.lines[j]) touch(other.lines[j]);
+      env.record_times = 1;
+      env.add_requesters(32, 320, 4, hot);
+      env.add_requesters(8, 60, 2, other, 100);
+      env.cycles(600);
+      for (int n = 0; n < 12; n++) begin
+        line_t line = other.lines[(n * 7) % other.lines.size()];
+        longint latency;
+        longint hot_answers = 0;
+        longint window_start;
+        if (!held(line)) begin
+          env.cycles(50);
+          continue;
+        end
+        timed_snoop(line, latency);
+        window_start = env.home.snp_start - 40;
+        foreach (env.rsp_times[i]) begin
+          if (env.rsp_times[i] >= window_start && env.rsp_times[i] <= env.home.snp_start + latency) hot_answers++;
+        end
+        if (latency > worst) worst = latency;
+        if (2 * hot_answers < latency + 40) begin
+          tb_report::error($sformatf("only %0d answers around a %0d-cycle snoop, the hot row was not busy", hot_answers, latency));
+        end
+        env.cycles(100);
+      end
+      $display("INFO  worst snoop latency next to the hot row %0d", worst);
+      if (worst == 0) tb_report::error("no snoop met the hot row");
+      if (worst > 24) tb_report::error($sformatf("snoop answered after %0d cycles next to a hot row, limit 24", worst));
+      env.wait_traffic();
+      env.drain();
+    endtask
+
+    // response credits withheld with traffic in flight
+    task egress_no_credit();
+      traffic_profile p = lines_profile(128, 3);
+      longint deadline;
+      longint stalled_at;
+      int in_flight = 0;
+      p.opcodes = 16'h03ff;
+      p.nr_pct = 20;
+      start();
+      cfg.rsp_credit_pct = 0;
+      env.add_requesters(32, 40, 8, p);
+      deadline = tb_report::cycle + 5000;
+      while (env.rsp_grants > 0 && tb_report::cycle < deadline) env.cycles(1);
+      if (env.rsp_grants > 0) tb_report::error("response credits never ran out");
+      stalled_at = env.responses;
+      env.cycles(3000);
+      foreach (env.outstanding[k]) if (env.outstanding[k].sent) in_flight++;
+      $display("INFO  %0d requests waiting for response credits", in_flight);
+      if (in_flight < 100) tb_report::error($sformatf("only %0d requests in flight without credits", in_flight));
+      if (env.responses != stalled_at) tb_report::error("responses sent without credits");
+      cfg.rsp_credit_pct = 100;
+      env.drain();
+    endtask
+
+    // one test that meets every response status
+    task every_error_status();
+      bit [47:0] good = 48'h8000_5100;
+      bit [47:0] word = 48'h8000_5200;
+      tb_op checks[$];
+      fau_status_e wanted[$];
+      tb_op probe;
+      tb_op waiter;
+      tb_op writer;
+      tb_op extra;
+      tb_op ops[$];
+      bit seen[fau_status_e];
+      fau_status_e all[$] = '{ST_OK, ST_RECHECK, ST_TIMEOUT, ST_RETRY, ST_ABORTED, ST_ERR_ALIGN,
+                              ST_ERR_REGION, ST_ERR_OPCODE, ST_ERR_BARRIER};
+      start();
+
+      // checks in order
+      checks.push_back(env.make(3, OP_ADD, SZ_D, good, 5));
+      wanted.push_back(ST_OK);
+      checks.push_back(env.make(3, OP_ADD, SZ_D, good + 48'd4));
+      wanted.push_back(ST_ERR_ALIGN);
+      checks.push_back(env.make(3, OP_ADD, SZ_D, 48'h0000_a000_0000));
+      wanted.push_back(ST_ERR_REGION);
+      checks.push_back(env.make(3, fau_op_e'(4'd13), SZ_D, good));
+      wanted.push_back(ST_ERR_OPCODE);
+      checks.push_back(env.make(3, OP_ADD, SZ_D, 48'h0000_a000_0003));
+      wanted.push_back(ST_ERR_ALIGN);
+      checks.push_back(env.make(3, OP_BARRIER, SZ_D, 0, 0, 0, 0, barrier_aux(20, 0)));
+      wanted.push_back(ST_ERR_BARRIER);
+      foreach (checks[i]) begin
+        send_wait(checks[i]);
+        seen[checks[i].rsp_status] = 1;
+        if (checks[i].rsp_status != wanted[i]) begin
+          tb_report::error($sformatf("%s: status %0d, expected %0d", checks[i].describe(), checks[i].rsp_status, wanted[i]));
+        end
+      end
+
+      // waiters
+      probe = env.make(1, OP_ADD, SZ_D, word, 0);
+      send_wait(probe);
+      waiter = env.make(2, OP_WAITNE, SZ_D, word, probe.rsp_data, 0, 0, 200);
+      send_wait(waiter);
+      seen[waiter.rsp_status] = 1;
+      if (waiter.rsp_status != ST_TIMEOUT) tb_report::error($sformatf("WAITNE with time-out answered %0d", waiter.rsp_status));
+      waiter = env.make(2, OP_WAITNE, SZ_D, word, probe.rsp_data, 0, 0, 0);
+      env.issue(waiter);
+      env.cycles(200);
+      wait_held(word[47:6]);
+      env.home.force_queue.push_back(word[47:6]);
+      wait_answer(waiter);
+      seen[waiter.rsp_status] = 1;
+      if (waiter.rsp_status != ST_RECHECK) tb_report::error($sformatf("WAITNE on a snooped line answered %0d", waiter.rsp_status));
+
+      // barrier reset
+      for (int i = 0; i < 3; i++) ops.push_back(env.make(i, OP_BARRIER, SZ_W, 0, 0, 0, 0, barrier_aux(21, 8)));
+      send_all(ops);
+      env.cycles(200);
+      env.write_reg(12'h00c, 32'd21);
+      wait_all(ops, 2000);
+      foreach (ops[i]) begin
+        seen[ops[i].rsp_status] = 1;
+        if (ops[i].rsp_status != ST_ABORTED) tb_report::error($sformatf("reset barrier arrival answered %0d", ops[i].rsp_status));
+      end
+
+      // full wait table
+      probe = env.make(1, OP_ADD, SZ_D, word, 0);
+      send_wait(probe);
+      ops.delete();
+      for (int i = 0; i < NUM_WAITERS; i++) ops.push_back(env.make(i % 64, OP_WAITNE, SZ_D, word, probe.rsp_data, 0, 0, 0));
+      send_all(ops);
+      env.cycles(3000);
+      extra = env.make(100, OP_WAITNE, SZ_D, word, probe.rsp_data, 0, 0, 0);
+      send_wait(extra);
+      seen[extra.rsp_status] = 1;
+      if (extra.rsp_status != ST_RETRY) tb_report::error($sformatf("WAITNE in a full wait table answered %0d", extra.rsp_status));
+      writer = env.make(101, OP_SWAP, SZ_D, word, probe.rsp_data + 128'd1);
+      send_wait(writer);
+      wait_all(ops, 5000);
+      foreach (ops[i]) if (ops[i].rsp_status != ST_OK) tb_report::error($sformatf("woken waiter answered %0d", ops[i].rsp_status));
+
+      foreach (all[i]) if (!seen.exists(all[i])) tb_report::error($sformatf("status %0d never seen", all[i]));
+      env.drain();
+    endtask
+
+    // a parked waiter whose line is evicted by set-conflict traffic
+    task waitne_evict();
+      traffic_profile p = new();
+      line_t line = set_line(24, 0);
+      tb_op probe;
+      tb_op waiter;
+      longint deadline;
+      int outs;
+      start();
+      probe = env.make(1, OP_ADD, SZ_D, {line, 6'd16}, 0);
+      send_wait(probe);
+      waiter = env.make(2, OP_WAITNE, SZ_D, {line, 6'd16}, probe.rsp_data, 0, 0, 0);
+      env.issue(waiter);
+      env.cycles(200);
+      if (waiter.responded) tb_report::error($sformatf("WAITNE on an equal word answered %0d at once", waiter.rsp_status));
+      outs = env.home.line_out_count.exists(line) ? env.home.line_out_count[line] : 0;
+      for (int k = 1; k <= 16; k++) p.lines.push_back(set_line(24, k));
+      p.words = 2;
+      env.add_requesters(16, 200, 6, p, 10);
+      deadline = tb_report::cycle + 20000;
+      while (!waiter.responded && tb_report::cycle < deadline) env.cycles(1);
+      if (!waiter.responded) tb_report::error("parked WAITNE never answered while its line was evicted");
+      else if (waiter.rsp_status != ST_RECHECK) tb_report::error($sformatf("WAITNE on an evicted line answered %0d", waiter.rsp_status));
+      if (!env.home.line_out_count.exists(line) || env.home.line_out_count[line] == outs) begin
+        tb_report::error("the watched line was never evicted");
+      end
+      env.wait_traffic();
+      env.drain();
+    endtask
+
+    // a producer's ADD.NR to a watched line wakes its waiter
+    task merge_watched();
+      start();
+      for (int round = 0; round < 12; round++) begin
+        bit [47:0] addr = {owned_line(7100 + round), 6'd24};
+        bit [127:0] addend = {64'd0, rand64()} | 128'd1;
+        tb_op probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+        tb_op waiter;
+        tb_op producer;
+        send_wait(probe);
+        wait_held(addr[47:6]);
+        waiter = env.make(2, OP_WAITNE, SZ_D, addr, probe.rsp_data, 0, 0, 0);
+        env.issue(waiter);
+        env.cycles(round < 4 ? 100 : round % 4);
+        if (round < 4 && waiter.responded) tb_report::error("WAITNE on an equal word answered at once");
+        producer = env.make(3, OP_ADD, SZ_D, addr, addend, 0, 1);
+        send_wait(producer);
+        wait_answer(waiter);
+        if (waiter.rsp_status != ST_OK || waiter.rsp_data != ((probe.rsp_data + addend) & size_mask(SZ_D))) begin
+          tb_report::error($sformatf("round %0d: waiter answered %0d data %h, expected OK %h", round, waiter.rsp_status,
+                                     waiter.rsp_data, (probe.rsp_data + addend) & size_mask(SZ_D)));
+        end
+      end
+      env.drain();
+    endtask
+
+    // AMOADD, ADD.NR and AMOADD back to back on a line with a partial
+    task merge_in_alu();
+      start();
+      for (int round = 0; round < 24; round++) begin
+        bit [47:0] addr = {owned_line(7200 + round), 6'd32};
+        bit [127:0] add[4];
+        tb_op ops[4];
+        tb_op probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+        bit [127:0] value;
+        send_wait(probe);
+        wait_held(addr[47:6]);
+        foreach (add[i]) add[i] = {64'd0, rand64()};
+        ops[0] = env.make(5, OP_ADD, SZ_D, addr, add[0], 0, 1);
+        send_wait(ops[0]);
+        env.cycles(5);
+        ops[1] = env.make(5, OP_ADD, SZ_D, addr, add[1]);
+        ops[2] = env.make(5, OP_ADD, SZ_D, addr, add[2], 0, 1);
+        ops[3] = env.make(5, OP_ADD, SZ_D, addr, add[3]);
+        env.issue(ops[1]);
+        env.cycles(round % 3);
+        env.issue(ops[2]);
+        env.cycles(round / 3 % 3);
+        env.issue(ops[3]);
+        for (int i = 1; i < 4; i++) wait_answer(ops[i]);
+        value = (probe.rsp_data + add[0]) & size_mask(SZ_D);
+        if (ops[1].rsp_data != value) tb_report::error($sformatf("round %0d: first AMOADD returned %h, expected %h", round, ops[1].rsp_data, value));
+        value = (value + add[1] + add[2]) & size_mask(SZ_D);
+        if (ops[3].rsp_data != value) tb_report::error($sformatf("round %0d: second AMOADD returned %h, expected %h", round, ops[3].rsp_data, value));
+      end
+      env.drain();
+    endtask
+
+    // region change to OWNED while a PASSTHRU line waits for its write-back
+    task apply_during_release();
+      bit [47:0] base = 48'h0000_9300_0000;
+      int corner_rounds = 0;
+      start();
+      setup_passthru(1, base);
+      for (int round = 0; round < 6; round++) begin
+        line_t line = line_t'(base >> 6) + line_t'(round * 5);
+        bit [127:0] add[3];
+        tb_op first;
+        tb_op merged;
+        tb_op check;
+        bit seen;
+        foreach (add[i]) add[i] = {64'd0, rand64()};
+        env.home.wb_hold = 1;
+        first = env.make(1, OP_ADD, SZ_D, {line, 6'd0}, add[0]);
+        send_wait(first);
+        wait_wb_valid(line, 200, seen);
+        env.set_region(1, base, base + 48'hffff, MODE_OWNED);
+        apply_done = 0;
+        fork
+          begin
+            env.apply(16'h0002);
+            apply_done = 1;
+          end
+        join_none
+        env.cycles(20);
+        merged = env.make(2, OP_ADD, SZ_D, {line, 6'd0}, add[1], 0, 1);
+        env.issue(merged);
+        env.cycles(100);
+        if (seen && env.vif.fau_home_wb_valid && env.vif.fau_home_wb.line == line) corner_rounds++;
+        env.home.wb_hold = 0;
+        while (!apply_done) env.cycles(1);
+        wait_answer(merged);
+        check = env.make(3, OP_ADD, SZ_D, {line, 6'd0}, add[2]);
+        send_wait(check);
+        if (check.rsp_data != ((first.rsp_data + add[0] + add[1]) & size_mask(SZ_D))) begin
+          tb_report::error($sformatf("round %0d: ADD.NR behind the release lost, read %h", round, check.rsp_data));
+        end
+        env.set_region(1, base, base + 48'hffff, MODE_PASSTHRU);
+        env.apply(16'h0002);
+        env.cycles(50);
+      end
+      $display("INFO  %0d applies met a held write-back", corner_rounds);
+      if (corner_rounds < 4) tb_report::error($sformatf("only %0d applies met a line in release", corner_rounds));
+      env.drain();
+    endtask
+
+    // the last arrival of a generation and a barrier reset a few cycles apart
+    task barrier_reset_release();
+      int completed = 0;
+      int aborted = 0;
+      int close_rounds = 0;
+      start();
+      for (int round = 0; round < 16; round++) begin
+        tb_op parked[$];
+        tb_op last;
+        longint reset_cycle;
+        int ok_count = 0;
+        for (int i = 0; i < 63; i++) parked.push_back(env.make(i, OP_BARRIER, SZ_W, 0, 0, 0, 0, barrier_aux(30, 64)));
+        send_all(parked);
+        env.cycles(300);
+        last = env.make(63, OP_BARRIER, SZ_W, 0, 0, 0, 0, barrier_aux(30, 64));
+        reset_done = 0;
+        if ((round % 2) != 0) begin
+          env.issue(last);
+          env.cycles(round / 2);
+        end
+        fork
+          begin
+            env.write_reg(12'h00c, 32'd30);
+            reset_done = 1;
+          end
+        join_none
+        if ((round % 2) == 0) begin
+          env.cycles(round / 2);
+          env.issue(last);
+        end
+        while (!reset_done) env.cycles(1);
+        reset_cycle = tb_report::cycle;
+        wait_all(parked, 3000);
+        env.cycles(50);
+        if (last.send_cycle >= reset_cycle - 8 && last.send_cycle <= reset_cycle + 1) close_rounds++;
+        foreach (parked[i]) if (parked[i].rsp_status == ST_OK) ok_count++;
+        if (ok_count == 63) begin
+          completed++;
+          if (!last.responded || last.rsp_status != ST_OK || last.rsp_data != 0) begin
+            tb_report::error($sformatf("round %0d: generation completed but the last arrival answered %0d", round, last.rsp_status));
+          end
+          foreach (parked[i]) if (parked[i].rsp_data != 0) tb_report::error("completed generation with a wrong number");
+        end else if (ok_count == 0) begin
+          aborted++;
+          foreach (parked[i]) if (parked[i].rsp_status != ST_ABORTED) tb_report::error($sformatf("round %0d: arrival answered %0d", round, parked[i].rsp_status));
+          if (last.responded) tb_report::error($sformatf("round %0d: arrival after the reset answered %0d", round, last.rsp_status));
+          env.write_reg(12'h00c, 32'd30);
+          wait_answer(last);
+          if (last.rsp_status != ST_ABORTED) tb_report::error($sformatf("round %0d: lone arrival answered %0d on reset", round, last.rsp_status));
+        end else begin
+          tb_report::error($sformatf("round %0d: %0d of 63 parked arrivals answered OK", round, ok_count));
+        end
+      end
+      $display("INFO  %0d generations completed, %0d aborted, %0d last arrivals within a few cycles of the reset", completed, aborted, close_rounds);
+      if (close_rounds < 4 || completed == 0 || aborted == 0) begin
+        tb_report::error($sformatf("%0d last arrivals met the reset, %0d completed, %0d aborted", close_rounds, completed, aborted));
+      end
+      env.drain();
+    endtask
+
+    // a waiter times out while writes that leave its word equal keep rechecking it
+    task timeout_under_recheck();
+      int timeout = 600;
+      start();
+      for (int round = 0; round < 4; round++) begin
+        bit [47:0] addr = {owned_line(7300 + round), 6'd0};
+        tb_op probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+        tb_op waiter;
+        tb_op writes[$];
+        int close = 0;
+        send_wait(probe);
+        waiter = env.make(2, OP_WAITNE, SZ_D, addr, probe.rsp_data, 0, 0, 32'(timeout));
+        env.issue(waiter);
+        env.cycles(timeout - 100 + 20 * round);
+        while (!waiter.responded && tb_report::cycle < waiter.issue_cycle + longint'(timeout) + 700) begin
+          tb_op o = env.make(10 + writes.size() % 16, OP_SWAP, SZ_D, addr, probe.rsp_data);
+          env.issue(o);
+          writes.push_back(o);
+          env.cycles(2);
+        end
+        wait_answer(waiter);
+        wait_all(writes, 3000);
+        foreach (writes[i]) if (writes[i].rsp_cycle + 8 >= waiter.rsp_cycle && writes[i].rsp_cycle <= waiter.rsp_cycle) close++;
+        if (waiter.rsp_status != ST_TIMEOUT) tb_report::error($sformatf("round %0d: waiter answered %0d", round, waiter.rsp_status));
+        else if (waiter.rsp_cycle - waiter.send_cycle < longint'(timeout)
+                 || waiter.rsp_cycle - waiter.send_cycle > longint'(timeout) + 612) begin
+          tb_report::error($sformatf("round %0d: time-out after %0d cycles", round, waiter.rsp_cycle - waiter.send_cycle));
+        end
+        if (close == 0) tb_report::error($sformatf("round %0d: no write close to the time-out", round));
+        env.cycles(100);
+      end
+      env.drain();
+    endtask
+
     task run(string name);
       case (name)
         "directed_amoadd":        directed_amoadd();
@@ -2221,6 +2999,23 @@ package fau_tb_pkg;
         "wait_table_full":        wait_table_full();
         "region_change_in_flight": region_change_in_flight();
         "partial_eviction":       partial_eviction();
+        "evict_last_op":          evict_last_op();
+        "snoop_in_release":       snoop_in_release();
+        "snoop_evicting_blocked": snoop_evicting_blocked();
+        "compack_blocked_readown": compack_blocked_readown();
+        "reserved_entry_fill":    reserved_entry_fill();
+        "snoop_then_request":     snoop_then_request();
+        "snoop_crossing_writeback": snoop_crossing_writeback();
+        "hot_row_bank":           hot_row_bank();
+        "wait_way_all_pinned":    wait_way_all_pinned();
+        "egress_no_credit":       egress_no_credit();
+        "every_error_status":     every_error_status();
+        "waitne_evict":           waitne_evict();
+        "merge_watched":          merge_watched();
+        "merge_in_alu":           merge_in_alu();
+        "apply_during_release":   apply_during_release();
+        "barrier_reset_release":  barrier_reset_release();
+        "timeout_under_recheck":  timeout_under_recheck();
         default: tb_report::error($sformatf("unknown test %s", name));
       endcase
     endtask
