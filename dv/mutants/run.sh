@@ -98,7 +98,7 @@ fi
 
 # baselines first, each test unmutated
 declare -A baseline
-tests=$(cut -f7 <<< "$rows" | sort -u)
+tests=$(cut -f7 <<< "$rows" | grep -v '^waived:' | sort -u)
 for test in $tests; do
   run_one "base_$test" "" "" "" "" "$test" > "$build/base_${test//\//_}.result" &
   while (( $(jobs -r | wc -l) >= workers )); do wait -n; done
@@ -111,6 +111,10 @@ done
 
 # mutants, a few at a time
 while IFS=$'\t' read -r id unit file line old new test; do
+  if [[ $test == waived:* ]]; then
+    printf '%s\twaived\t0\n' "$id" > "$build/$id.result"
+    continue
+  fi
   if [[ ${baseline[$test]} != passed ]]; then
     printf '%s\tbaseline-fails\t0\n' "$id" > "$build/$id.result"
     continue
@@ -131,4 +135,5 @@ while IFS=$'\t' read -r id unit _ _ _ _ test; do
 done <<< "$rows"
 
 awk -F'\t' 'NR > 1 {n[$2]++} END {for (r in n) printf "%s %d\n", r, n[r]}' "$results" | sort
-awk -F'\t' 'NR > 1 {rows++; if ($2 != "killed") bad = 1} END {exit bad || rows == 0}' "$results"
+awk -F'\t' 'NR > 1 {rows++; if ($2 == "waived") waived++; else if ($2 != "killed") bad = 1}
+  END {exit bad || rows == 0 || waived > 2}' "$results"

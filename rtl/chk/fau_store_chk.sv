@@ -40,9 +40,19 @@ module fau_store_chk
     input logic agent_store_wb_ready,
     input logic store_agent_snp_valid,
     input fau_line_beat_t store_agent_snp,
-    input logic agent_store_snp_ready
+    input logic agent_store_snp_ready,
+    input logic [NUM_PARTIALS-1:0] folding,
+    input logic fold_busy,
+    input logic [$clog2(NUM_PARTIALS)-1:0] fold_slot
 );
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // a slot is marked folding only while the fold engine works on it
+  for (genvar slot = 0; slot < NUM_PARTIALS; slot++) begin : g_fold_slot
+    a_folding_has_engine :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      folding[slot] |-> fold_busy && fold_slot == slot);
+  end
 
   logic [NUM_BANKS-1:0] alu_wr_bank;
   logic [NUM_BANKS-1:0] alu_rd_bank;
@@ -192,5 +202,8 @@ bind fau_store fau_store_chk u_fau_store_chk (
     .agent_store_wb_ready        (agent_store_wb_ready),
     .store_agent_snp_valid       (store_agent_snp_valid),
     .store_agent_snp             (store_agent_snp),
-    .agent_store_snp_ready       (agent_store_snp_ready)
+    .agent_store_snp_ready       (agent_store_snp_ready),
+    .folding                     (u_partial.folding_q),
+    .fold_busy                   (u_partial.fold_busy),
+    .fold_slot                   (u_partial.fold_slot_q)
 );
