@@ -111,7 +111,18 @@ Mutants
 ``dv/mutants/draw.sh`` on random lines of the units, half of them in control
 logic. A mutant is killed only by a failing test, an assertion or the
 testbench's cycle watchdog. A build error or a wall-clock time-out is not a
-kill. The test that first passes unmutated is the baseline of each row.
+kill. Each row's test must pass on the unmutated design first. A row whose
+line has moved is applied where its old text now stands, and a row whose old
+text is gone is reported as such. A row may be waived only when the mutant is
+equivalent, with the reason in its test column, and at most two rows may be.
+
+=========  ==================================================================
+Result     Rows
+=========  ==================================================================
+killed     29
+waived     1 (M26, an allocation clear of a bit that is already clear)
+survived   0
+=========  ==================================================================
 
 Not yet run
 -----------

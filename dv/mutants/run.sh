@@ -25,8 +25,13 @@ prepare() {
   ln -s "$root/dv" "$work/dv"
   ln -s "$root/Makefile" "$work/Makefile"
   [[ -n "$file" ]] || return 0
+  # the line may have moved since the draw: take the match nearest to it
+  line=$(awk -v old="$old" -v want="$line" '
+    { t = $0; sub(/^[ \t]+/, "", t); sub(/[ \t]+$/, "", t)
+      if (t == old) { d = NR - want; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } } }
+    END { print best }' "$work/$file")
+  [[ -n "$line" ]] || return 1
   text=$(sed -n "${line}p" "$work/$file")
-  [[ "$(sed -E 's/^[[:space:]]+//; s/[[:space:]]+$//' <<< "$text")" == "$old" ]] || return 1
   indent=${text%%[![:space:]]*}
   MUT_LINE=$line MUT_TEXT="$indent$new" perl -i -pe '$_ = "$ENV{MUT_TEXT}\n" if $. == $ENV{MUT_LINE}' \
     "$work/$file"

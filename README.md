@@ -58,7 +58,7 @@ with `read_slang`, slang, and for `make model` the Debian package rumur, which
 the target installs if it is missing.
 
 ```
-make lint elab test
+make lint elab mutants test
 ```
 
 | target      | what it does                                                     |
