@@ -122,8 +122,8 @@ error log entry.
    set on CAS, WAITNE or BARRIER.
 2. ``ERR_ALIGN``: ``addr`` not a multiple of the size (not checked for BARRIER).
 3. ``ERR_REGION``: ``addr`` in no enabled region (not checked for BARRIER).
-4. ``ERR_BARRIER``: a barrier count of 0, or a count that disagrees with the
-   open generation of the barrier.
+4. ``ERR_BARRIER``: a barrier count of 0 or above 256, or a count that
+   disagrees with the open generation of the barrier.
 
 Responses
 ---------
@@ -171,7 +171,8 @@ responses is free. Within that rule:
   time-out ``t > 0`` is answered between ``t`` and ``t + 512`` cycles after it
   parks, unless another answer comes first. ``t = 0`` waits without limit.
 * A WAITNE that would park in a full wait table (256 waiters and barrier
-  arrivals) is answered RETRY at once.
+  arrivals) is answered RETRY at once. An entry freed in the last two cycles
+  may not yet count as free.
 
 Barriers
 --------
@@ -227,7 +228,10 @@ Channels:
 * Fill (``home_fau_fill``): the home answers a ReadOwn with two beats carrying
   its tracker id, beat 0 (line bytes 0 to 31) then beat 1 (bytes 32 to 63).
   Beats of different fills do not interleave. A fill beat whose tracker has no
-  ReadOwn outstanding is dropped and logged as ``LOG_FILL``.
+  ReadOwn outstanding, or that arrives out of beat order, is dropped and logged
+  as ``LOG_FILL``. That log entry carries the tracker id in tag bits [5:0], the
+  beat in tag bit 6, and the line address of the tracker's ReadOwn if one was
+  outstanding, else zero.
 * CompAck (``fau_home_ack``): once per grant, after the line has been installed
   and its first operation has started, the unit sends CompAck with the line
   address.
@@ -263,10 +267,12 @@ Rules for the unit:
    then holds it.
 2. It executes operations only on lines it holds.
 3. A snoop for a line it does not hold is answered miss at once. A snoop for a
-   line whose write-back has been decided is answered miss once the write-back
-   has started. A snoop for a held line is answered hit with the current data,
-   partial sums included, and the unit keeps no copy or partial of the line.
-   Operations queued on the line stay queued and the line is requested again.
+   line whose write-back has been decided is answered miss once the line's data
+   has been read for the write-back, which may be before the home has accepted
+   its first beat (home rule 4 covers that order). A snoop for a held line is
+   answered hit with the current data, partial sums included, and the unit
+   keeps no copy or partial of the line. Operations queued on the line stay
+   queued and the line is requested again.
 4. The snoop path never depends on request credits or on the request channel.
 
 Registers
@@ -313,8 +319,10 @@ Reset
 
 A reset discards every request, held line, partial sum, waiter and barrier
 without a write-back. ``fau_ready`` is low while ``rst_n`` is asserted and for
-16 cycles after its release. While it is low the unit returns no credits,
-sends nothing, and holds ``fau_home_fill_ready``, ``fau_home_snp_ready`` and
+18 cycles after its release: two in the reset synchronizer and 16 more. It is
+driven by a flop, so it rises just after the 18th rising edge of ``clk`` that
+follows the release. While it is low the unit returns no credits, sends
+nothing, and holds ``fau_home_fill_ready``, ``fau_home_snp_ready`` and
 ``fau_apb_pready`` low. The partners reset their side of each link when they
 see ``fau_ready`` low:
 

@@ -95,7 +95,8 @@ partial_eviction            merged adds folded into evicted and snooped lines
 perf_hot_counter            64 requesters on one counter, operations per cycle
 perf_random_lines           random misses over 8,192 lines at 60 and 96 cycles
 perf_snoop_latency          snoop to a line with 64 queued ops, alone and under
-                            background traffic
+                            background traffic, from the snoop's acceptance to
+                            its last answer beat
 ==========================  ===================================================
 
 The unit testbenches (``dv/unit/sched``, ``dv/unit/store``, ``dv/unit/sync``)

@@ -77,7 +77,7 @@ make lint elab mutants test
 | hot counter, 64 requesters, ops per cycle | at least 0.95 | 1.000 | `make test` (perf_hot_counter) |
 | random lines, 60-cycle fill, ops per cycle | at least 0.45 | 0.480 | `make test` (perf_random_lines) |
 | random lines, 96-cycle fill, ops per cycle | at least 0.45 | 0.481 | `make test` (perf_random_lines) |
-| snoop to a line with 64 ops queued, cycles | at most 24 | 18, 19 with background traffic | `make test` (perf_snoop_latency) |
+| snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 19, 20 with background traffic | `make test` (perf_snoop_latency) |
 | protocol model `fau_home` | no violation | 412,115 states, no error | `make model` |
 | pipeline model `fau_pipe` | no violation | 677,724 states, no error | `make model` |
 
