@@ -35,6 +35,7 @@ module fau_ingress
   localparam int unsigned PREFETCH_CNT_W = $clog2(PREFETCH_DEPTH + 1);
   localparam int unsigned PAGE_LSB = ADDR_W - PAGE_W;
   localparam int unsigned BAR_COUNT_LSB = 8;
+  localparam int unsigned BAR_COUNT_MAX = 256;
 
   typedef struct packed {
     fau_req_hdr_t       hdr;
@@ -101,6 +102,8 @@ module fau_ingress
   logic                               pf_nr_ok;
   logic                               pf_aligned;
   logic                               pf_barrier;
+  logic          [   BAR_COUNT_W-1:0] pf_bar_count;
+  logic                               pf_bar_count_ok;
   fau_status_e                        pf_status;
   logic                               d_valid_q;
   check_t                             d_q;
@@ -287,12 +290,14 @@ module fau_ingress
     endcase
   end
 
-  // barrier count 0 is refused here, so the synchronization unit only sees
-  // counts from 1 to 256.
+  // barrier counts outside 1 to 256 are refused here, because such a
+  // generation could never complete in the synchronization unit.
+  assign pf_bar_count = pf_arrival.hdr.aux[BAR_COUNT_LSB+:BAR_COUNT_W];
+  assign pf_bar_count_ok = (pf_bar_count != '0) && (pf_bar_count <= BAR_COUNT_W'(BAR_COUNT_MAX));
+
   always_comb begin
     if (!pf_opcode_ok || !pf_size_ok || !pf_nr_ok) pf_status = ST_ERR_OPCODE;
-    else if (pf_barrier && (pf_arrival.hdr.aux[BAR_COUNT_LSB+:BAR_COUNT_W] == '0))
-      pf_status = ST_ERR_BARRIER;
+    else if (pf_barrier && !pf_bar_count_ok) pf_status = ST_ERR_BARRIER;
     else if (!pf_barrier && !pf_aligned) pf_status = ST_ERR_ALIGN;
     else pf_status = ST_OK;
   end

@@ -1,41 +1,37 @@
 module fau_ram_1p #(
-  parameter int unsigned DEPTH = 256,
-  parameter int unsigned WIDTH = 128,
-  parameter int unsigned ADDR_W = $clog2(DEPTH)
+    parameter int unsigned DEPTH  = 256,
+    parameter int unsigned WIDTH  = 128,
+    parameter int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              clk,
-  input  logic              ce,
-  input  logic              we,
-  input  logic [ADDR_W-1:0] addr,
-  input  logic [WIDTH-1:0]  wdata,
-  output logic [WIDTH-1:0]  rdata
+    input  logic              clk,
+    input  logic              ce,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
 );
 
 `ifdef SYNTHESIS
   if (DEPTH == 256 && WIDTH == 128) begin : g_256x128
     fakeram_256x128 u_macro (
-      .clk   (clk),
-      .ce_in (ce),
-      .we_in (we),
-      .addr_in(addr),
-      .wd_in (wdata),
-      .rd_out(rdata)
+        .clk   (clk),
+        .ce_in (ce),
+        .we_in (we),
+        .addr_in(addr),
+        .wd_in (wdata),
+        .rd_out(rdata)
     );
   end else if (DEPTH == 256 && WIDTH == 32) begin : g_256x32
     fakeram7_256x32 u_macro (
-      .clk   (clk),
-      .ce_in (ce),
-      .we_in (we),
-      .addr_in(addr),
-      .wd_in (wdata),
-      .rd_out(rdata)
+        .clk   (clk),
+        .ce_in (ce),
+        .we_in (we),
+        .addr_in(addr),
+        .wd_in (wdata),
+        .rd_out(rdata)
     );
-  end else begin : g_flops
-    logic [WIDTH-1:0] mem_q[DEPTH];
-    always_ff @(posedge clk) begin
-      if (ce && we) mem_q[addr] <= wdata;
-      if (ce && !we) rdata <= mem_q[addr];
-    end
+  end else begin : g_unsupported
+    $error("fau_ram_1p: no SRAM macro for depth %0d, width %0d", DEPTH, WIDTH);
   end
 `else
   // read data holds until the next read, as the macro does

@@ -132,8 +132,9 @@ module fau_ingress_chk
   assert property (ingress_egress_rsp_valid
                    |-> ((ingress_egress_rsp.status >= ST_ERR_ALIGN) && (ingress_egress_rsp.data == '0)));
 
-  a_bar_count_nonzero :
-  assert property (ingress_sync_bar_valid |-> (ingress_sync_bar.count != '0));
+  a_bar_count_range :
+  assert property (ingress_sync_bar_valid
+                   |-> ((ingress_sync_bar.count != '0) && (32'(ingress_sync_bar.count) <= 256)));
 
   a_disp_not_barrier :
   assert property (ingress_sched_disp_valid |-> (ingress_sched_disp.opcode != OP_BARRIER));
