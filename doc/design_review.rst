@@ -27,7 +27,8 @@ models). Top-level tests are those of ``dv/tests/cases/top.list``, and
      - The victim way is EVICTING from the tag slot that picks it. A hit on an
        EVICTING way counts as a miss and refuses merges, rechecks and parks.
        The victim is read out and written back when M's ReadOwn is sent.
-     - rand_amoadd_many_lines, partial_eviction, dv/unit/store, make model
+     - rand_amoadd_many_lines, partial_eviction, clean_merge_evict,
+       dv/unit/store, make model
    * - DR-2
      - critical
      - A snoop hits resident line L that has no line table entry. An AMOADD to
@@ -37,7 +38,7 @@ models). Top-level tests are those of ``dv/tests/cases/top.list``, and
      - The snoop takes L's entry, or the reserved entry, in SNOOPED. Later
        requests queue behind it or wait at the input, and SNOOPED refuses
        merges.
-     - snoop_random, dv/unit/sched, make model
+     - snoop_random, clean_merge_snoop, dv/unit/sched, make model
    * - DR-3
      - critical
      - A hot row is written every cycle at the top rank, so a snoop read, fill
@@ -63,7 +64,8 @@ models). Top-level tests are those of ``dv/tests/cases/top.list``, and
        so A's update is lost and B returns a value that no order explains.
      - A merge needs no op of the line queued or in an ALU stage. Fold
        accesses have their own rank in bank arbitration.
-     - merge_in_alu, rand_all_ops, partial_eviction, make model
+     - merge_in_alu, rand_all_ops, partial_eviction, clean_merge_fold,
+       make model
    * - DR-6
      - critical
      - A PASSTHRU line is in RELEASE and its write-back is held by the home.
@@ -215,3 +217,11 @@ models). Top-level tests are those of ``dv/tests/cases/top.list``, and
        never issues.
      - As for PIPE-3, the snoop waits for the merge result.
      - snoop_then_request, make model (fau_pipe)
+   * - REV-1
+     - critical
+     - A failing CAS leaves line L owned and clean, and an ADD.NR to L merges
+       into a partial. L is later evicted, or a second op folds the partial
+       first, and the write-back carries the add but is marked clean, so the
+       home keeps its own copy and the add is lost.
+     - The merge and the fold set the dirty bit of the way.
+     - clean_merge_evict, clean_merge_fold, clean_merge_snoop

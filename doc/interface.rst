@@ -179,8 +179,8 @@ Barriers
 
 A barrier arrival names barrier ``aux[5:0]`` of 64 and a count ``aux[16:8]``
 (1 to 256). The first arrival of a generation sets the count. Arrivals with a
-disagreeing count or count 0 get ``ERR_BARRIER`` and are not counted. Every
-arrival but the last parks. The last arrival completes the generation: it and
+disagreeing count, a count of 0 or a count above 256 get ``ERR_BARRIER`` and
+are not counted. Every arrival but the last parks. The last arrival completes the generation: it and
 every parked arrival of that generation are answered OK with the generation
 number in ``data[15:0]``, and the next arrival belongs to the next generation.
 Generations count from 0 after reset or a barrier reset and wrap at 16 bits.

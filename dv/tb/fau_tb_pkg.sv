@@ -543,7 +543,7 @@ package fau_tb_pkg;
       if (hdr.opcode != OP_BARRIER) begin
         if (int'(hdr.addr[3:0]) % size_bytes(hdr.size) != 0) return ST_ERR_ALIGN;
         if (!in_region(hdr.addr)) return ST_ERR_REGION;
-      end else if (hdr.aux[16:8] == 0) begin
+      end else if (hdr.aux[16:8] == 0 || hdr.aux[16:8] > 256) begin
         return ST_ERR_BARRIER;
       end
       return ST_OK;
@@ -658,6 +658,9 @@ package fau_tb_pkg;
     longint      acks_while_req_blocked;
     int          line_out_count[line_t];
     longint      line_out_first[line_t];
+    int          wb_count[line_t];
+    bit          wb_dirty_last[line_t];
+    int          snoop_hit_count[line_t];
 
     function new(virtual fau_tb_if vif, tb_config cfg, ref_model model);
       this.vif = vif;
@@ -981,11 +984,15 @@ package fau_tb_pkg;
             error($sformatf("write-back beats of line %h out of order or interleaved", wb_line));
           end
           if (h.state != HOME) begin
+            // the home keeps its granted copy on a clean write-back, so an update lost that way
+            // also fails the line's final check
             if (!wb_dirty && d != memory(wb_line)) error($sformatf("clean write-back of line %h changed data", wb_line));
-            mem[wb_line] = d;
+            if (wb_dirty) mem[wb_line] = d;
+            wb_count[wb_line] = wb_count.exists(wb_line) ? wb_count[wb_line] + 1 : 1;
+            wb_dirty_last[wb_line] = wb_dirty;
             if (h.state == GRANTED) held_set[h.line] = 1;
             h.state = HELD;
-            line_returned(h, d, wb_first);
+            line_returned(h, memory(wb_line), wb_first);
             if (snp_out && snp_line == wb_line && h.snoop_missed) snoop_done(h);
           end
           check_line(h);
@@ -1025,6 +1032,7 @@ package fau_tb_pkg;
           snp_hit_beat0 = 0;
           if (h.state == HELD) begin
             mem[snp_line] = d;
+            snoop_hit_count[snp_line] = snoop_hit_count.exists(snp_line) ? snoop_hit_count[snp_line] + 1 : 1;
             line_returned(h, d, snp_first);
           end
           snoop_done(h);
@@ -2972,6 +2980,138 @@ package fau_tb_pkg;
       env.drain();
     endtask
 
+    function int count_of(ref int counts[line_t], input line_t line);
+      return counts.exists(line) ? counts[line] : 0;
+    endfunction
+
+    function bit [127:0] mismatch(line_t line, int offset);
+      bit [127:0] value = env.guess(line, offset, 8);
+      return {64'd0, ~value[63:0]};
+    endfunction
+
+    // a CAS.D that fails owns the line without changing it
+    task failing_cas(line_t line, int offset, int rid, output tb_op cas);
+      cas = env.make(rid, OP_CAS, SZ_D, {line, 6'(offset)}, mismatch(line, offset), {64'd0, rand64()});
+      send_wait(cas);
+      if (cas.responded && cas.rsp_data == cas.flit.payload[127:0]) begin
+        tb_report::error($sformatf("line %h: CAS compare matched, the line was changed", line));
+      end
+    endtask
+
+    task clean_merge(line_t line, int rid, output tb_op add, output bit held_through);
+      tb_op cas;
+      int outs;
+      failing_cas(line, 0, rid, cas);
+      wait_held(line);
+      outs = count_of(env.home.line_out_count, line);
+
+      // let the line's entry retire first, because an add to a line with an entry never merges
+      env.cycles(20);
+      add = env.make(rid, OP_ADD, SZ_D, {line, 6'd24}, {64'd0, rand64()} | 128'd1, 0, 1);
+      send_wait(add);
+      held_through = count_of(env.home.line_out_count, line) == outs;
+    endtask
+
+    // the first write-back after the last op must be dirty, or clean for the control line
+    function int check_written_back(line_t line, int outs_at_last_op, bit changed);
+      int outs = count_of(env.home.wb_count, line);
+      if (outs == outs_at_last_op) return 0;
+      if (outs > outs_at_last_op + 1 || count_of(env.home.snoop_hit_count, line) > 0) begin
+        tb_report::error($sformatf("line %h left the unit more than once", line));
+      end else if (env.home.wb_dirty_last[line] != changed) begin
+        tb_report::error($sformatf("line %h written back with dirty %0d after %s", line, env.home.wb_dirty_last[line],
+                                   changed ? "a merged add" : "a failing CAS alone"));
+      end
+      return 1;
+    endfunction
+
+    // a control line with only a failing CAS is evicted first and must come back clean,
+    // which shows that the merged lines were clean when their adds arrived
+    task clean_merge_set(int set, bit fold);
+      line_t control = set_line(set, 0);
+      line_t merged[$];
+      int outs_at_last[$];
+      tb_op cas;
+      int control_outs;
+      int corners = 0;
+
+      failing_cas(control, 0, 1, cas);
+      wait_held(control);
+      control_outs = count_of(env.home.wb_count, control);
+
+      for (int k = 1; k < 64 && corners < 12; k++) begin
+        line_t line = set_line(set, k);
+        tb_op add;
+        bit held_through;
+        int outs;
+        clean_merge(line, 2 + k % 8, add, held_through);
+        outs = count_of(env.home.line_out_count, line);
+        if (fold) failing_cas(line, 24, 2 + k % 8, cas);
+        if (held_through && count_of(env.home.line_out_count, line) == outs) begin
+          merged.push_back(line);
+          outs_at_last.push_back(count_of(env.home.wb_count, line));
+        end
+        env.cycles(10);
+
+        corners = 0;
+        foreach (merged[i]) if (count_of(env.home.wb_count, merged[i]) > outs_at_last[i]) corners++;
+      end
+
+      corners = 0;
+      foreach (merged[i]) corners += check_written_back(merged[i], outs_at_last[i], 1);
+      tb_report::info($sformatf("set %0d: %0d of %0d lines with a merged add written back after it", set, corners,
+                                merged.size()));
+      if (check_written_back(control, control_outs, 0) == 0) tb_report::error("control line never evicted");
+      if (corners < 12) tb_report::error($sformatf("set %0d: only %0d merged lines written back", set, corners));
+    endtask
+
+    task clean_merge_evict();
+      cfg.snoop_permille = 0;
+      start();
+      clean_merge_set(13, 0);
+      env.drain();
+    endtask
+
+    // the second failing CAS folds the partial into the line before it compares
+    task clean_merge_fold();
+      cfg.snoop_permille = 0;
+      start();
+      clean_merge_set(29, 1);
+      env.drain();
+    endtask
+
+    task clean_merge_snoop();
+      int corners = 0;
+      cfg.snoop_permille = 0;
+      start();
+      for (int round = 0; round < 16; round++) begin
+        line_t line = owned_line(7400 + round);
+        tb_op add;
+        bit held_through;
+        int outs;
+        int hits;
+        clean_merge(line, 1 + round % 4, add, held_through);
+        outs = count_of(env.home.line_out_count, line);
+        hits = count_of(env.home.snoop_hit_count, line);
+        env.cycles(round % 4 * 3);
+        if (!held(line)) begin
+          tb_report::error($sformatf("line %h not held after its merged add", line));
+          continue;
+        end
+        env.home.force_queue.push_back(line);
+        env.cycles(1);
+        wait_snoop_idle();
+        if (!held_through) tb_report::error($sformatf("line %h left the unit before its add", line));
+        else if (count_of(env.home.snoop_hit_count, line) != hits + 1 || count_of(env.home.line_out_count, line) != outs + 1) begin
+          tb_report::error($sformatf("line %h did not leave by one snoop hit after its add", line));
+        end else begin
+          corners++;
+        end
+      end
+      tb_report::info($sformatf("%0d lines snooped right after a merged add", corners));
+      env.drain();
+    endtask
+
     task run(string name);
       case (name)
         "directed_amoadd":        directed_amoadd();
@@ -3016,6 +3156,9 @@ package fau_tb_pkg;
         "apply_during_release":   apply_during_release();
         "barrier_reset_release":  barrier_reset_release();
         "timeout_under_recheck":  timeout_under_recheck();
+        "clean_merge_evict":      clean_merge_evict();
+        "clean_merge_fold":       clean_merge_fold();
+        "clean_merge_snoop":      clean_merge_snoop();
         default: tb_report::error($sformatf("unknown test %s", name));
       endcase
     endtask
