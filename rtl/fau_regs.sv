@@ -25,6 +25,8 @@ module fau_regs
     input  fau_log_t                      ingress_regs_log,
     input  logic                          agent_regs_log_valid,
     input  fau_log_t                      agent_regs_log,
+    input  logic                          sync_regs_log_valid,
+    input  fau_log_t                      sync_regs_log,
     output logic                          regs_sync_bar_reset_valid,
     output logic        [      BAR_W-1:0] regs_sync_bar_reset_id,
     output logic                          fau_soc_irq
@@ -103,7 +105,11 @@ module fau_regs
   logic        [      LOST_W-1:0] log_lost_q;
   logic                           log_take_ingress;
   logic                           log_take_agent;
+  logic                           log_take_sync;
   logic        [   LOG_PTR_W-1:0] log_agent_ptr;
+  logic        [   LOG_PTR_W-1:0] log_sync_ptr;
+  logic        [   LOG_CNT_W-1:0] log_room;
+  logic        [   LOG_CNT_W-1:0] log_take_count;
   logic                           log_pop;
   logic                           log_clear_lost;
   logic        [             1:0] log_lost_now;
@@ -282,20 +288,29 @@ module fau_regs
 
   assign regs_ingress_region = active_q;
 
-  // error log, ingress ahead of the agent when both push
-  assign log_take_ingress = ingress_regs_log_valid && (log_count_q != LOG_CNT_W'(ERRLOG_DEPTH));
-  assign log_take_agent   = agent_regs_log_valid
-                          && ((log_count_q + LOG_CNT_W'(log_take_ingress)) < LOG_CNT_W'(ERRLOG_DEPTH));
-  assign log_agent_ptr = log_wr_ptr_q + LOG_PTR_W'(log_take_ingress);
+  // error log, ingress ahead of the agent ahead of the synchronization unit
+  // a pop in the same cycle makes room for a push into a full log
   assign log_pop = wr_log_pop && apb_fau_pwdata[0] && !log_empty;
   assign log_clear_lost = wr_log_pop && apb_fau_pwdata[1];
-  assign log_lost_now     = 2'(ingress_regs_log_valid && !log_take_ingress)
-                          + 2'(agent_regs_log_valid && !log_take_agent);
-  assign log_lost_sum     = (LOST_W + 1)'(log_clear_lost ? '0 : log_lost_q) + (LOST_W + 1)'(log_lost_now);
+  assign log_room = LOG_CNT_W'(ERRLOG_DEPTH) - log_count_q + LOG_CNT_W'(log_pop);
+  assign log_take_ingress = ingress_regs_log_valid && (log_room != '0);
+  assign log_take_agent = agent_regs_log_valid && (log_room > LOG_CNT_W'(log_take_ingress));
+  assign log_take_sync = sync_regs_log_valid &&
+      (log_room > (LOG_CNT_W'(log_take_ingress) + LOG_CNT_W'(log_take_agent)));
+  assign log_agent_ptr = log_wr_ptr_q + LOG_PTR_W'(log_take_ingress);
+  assign log_sync_ptr = log_agent_ptr + LOG_PTR_W'(log_take_agent);
+  assign log_take_count = LOG_CNT_W'(log_take_ingress) + LOG_CNT_W'(log_take_agent) +
+                          LOG_CNT_W'(log_take_sync);
+  assign log_lost_now = 2'(ingress_regs_log_valid && !log_take_ingress) +
+                        2'(agent_regs_log_valid && !log_take_agent) +
+                        2'(sync_regs_log_valid && !log_take_sync);
+  assign log_lost_sum = (LOST_W + 1)'(log_clear_lost ? '0 : log_lost_q) +
+                        (LOST_W + 1)'(log_lost_now);
 
   always_ff @(posedge clk) begin
     if (log_take_ingress) log_q[log_wr_ptr_q] <= ingress_regs_log;
     if (log_take_agent) log_q[log_agent_ptr] <= agent_regs_log;
+    if (log_take_sync) log_q[log_sync_ptr] <= sync_regs_log;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -306,12 +321,9 @@ module fau_regs
       log_lost_q   <= '0;
     end else begin
       if (log_pop) log_rd_ptr_q <= log_rd_ptr_q + 1'b1;
-      if (log_take_ingress || log_take_agent) begin
-        log_wr_ptr_q <= log_wr_ptr_q + LOG_PTR_W'(log_take_ingress) + LOG_PTR_W'(log_take_agent);
-      end
-      if (log_take_ingress || log_take_agent || log_pop) begin
-        log_count_q <= log_count_q + LOG_CNT_W'(log_take_ingress) + LOG_CNT_W'(log_take_agent)
-                     - LOG_CNT_W'(log_pop);
+      if (log_take_count != '0) log_wr_ptr_q <= log_wr_ptr_q + LOG_PTR_W'(log_take_count);
+      if ((log_take_count != '0) || log_pop) begin
+        log_count_q <= log_count_q + log_take_count - LOG_CNT_W'(log_pop);
       end
       if (log_clear_lost || (log_lost_now != '0)) begin
         log_lost_q <= log_lost_sum[LOST_W] ? '1 : log_lost_sum[LOST_W-1:0];

@@ -58,64 +58,66 @@ module fau_store
     // synchronization unit
     output logic     store_sync_loss_valid,
     output fau_loc_t store_sync_loss,
+    input  logic     sync_store_loss_ready,
     input  logic     sync_store_unwatch_valid,
     input  fau_loc_t sync_store_unwatch
 );
 
   localparam int unsigned FILL_SLOTS = 2;
 
-  logic                                       victim_valid;
-  fau_loc_t                                   victim_loc;
-  logic      [LINE_TAG_W-1:0]                 victim_tag;
-  logic      [LINE_TAG_W-1:0]                 release_tag;
-  logic                                       install_valid;
-  fau_loc_t                                   install_loc;
-  logic      [LINE_TAG_W-1:0]                 install_tag;
-  logic      [     LTE_W-1:0]                 install_lte;
-  logic                                       readout_valid;
-  fau_loc_t                                   readout_loc;
-  logic                                       wb_inval_valid;
-  fau_loc_t                                   wb_inval_loc;
-  logic                                       snp_inval_valid;
-  fau_loc_t                                   snp_inval_loc;
-  fau_loc_t                                   dirty_loc;
-  logic                                       dirty;
-  fau_loc_t  [FILL_SLOTS-1:0]                 pend_loc;
-  logic      [FILL_SLOTS-1:0]                 pend;
-  logic      [ NUM_BANKS-1:0]                 snp_req;
-  logic      [BANK_ROW_W-1:0]                 snp_row;
-  logic      [ NUM_BANKS-1:0]                 snp_gnt;
-  logic      [ NUM_BANKS-1:0]                 fill_req;
-  logic      [ NUM_BANKS-1:0][BANK_ROW_W-1:0] fill_row;
-  logic      [ NUM_BANKS-1:0][     ROW_W-1:0] fill_wdata;
-  logic      [ NUM_BANKS-1:0]                 fill_gnt;
-  logic      [ NUM_BANKS-1:0]                 wb_req;
-  logic      [ NUM_BANKS-1:0][BANK_ROW_W-1:0] wb_row;
-  logic      [ NUM_BANKS-1:0]                 wb_gnt;
-  logic      [ NUM_BANKS-1:0][     ROW_W-1:0] bank_rdata;
+  logic                                              victim_valid;
+  fau_loc_t                                          victim_loc;
+  logic      [       LINE_TAG_W-1:0]                 victim_tag;
+  logic      [       LINE_TAG_W-1:0]                 release_tag;
+  logic                                              install_valid;
+  fau_loc_t                                          install_loc;
+  logic      [       LINE_TAG_W-1:0]                 install_tag;
+  logic      [            LTE_W-1:0]                 install_lte;
+  logic                                              readout_valid;
+  fau_loc_t                                          readout_loc;
+  logic                                              wb_inval_valid;
+  fau_loc_t                                          wb_inval_loc;
+  logic                                              snp_inval_valid;
+  fau_loc_t                                          snp_inval_loc;
+  fau_loc_t                                          dirty_loc;
+  logic                                              dirty;
+  fau_loc_t  [       FILL_SLOTS-1:0]                 pend_loc;
+  logic      [       FILL_SLOTS-1:0]                 pend;
+  logic      [        NUM_BANKS-1:0]                 snp_req;
+  logic      [       BANK_ROW_W-1:0]                 snp_row;
+  logic      [        NUM_BANKS-1:0]                 snp_gnt;
+  logic      [        NUM_BANKS-1:0]                 fill_req;
+  logic      [        NUM_BANKS-1:0][BANK_ROW_W-1:0] fill_row;
+  logic      [        NUM_BANKS-1:0][     ROW_W-1:0] fill_wdata;
+  logic      [        NUM_BANKS-1:0]                 fill_gnt;
+  logic      [        NUM_BANKS-1:0]                 wb_req;
+  logic      [        NUM_BANKS-1:0][BANK_ROW_W-1:0] wb_row;
+  logic      [        NUM_BANKS-1:0]                 wb_gnt;
+  logic      [        NUM_BANKS-1:0][     ROW_W-1:0] bank_rdata;
 
-  logic                                       merge_valid;
-  fau_loc_t                                   merge_loc;
-  fau_size_e                                  merge_size;
-  logic      [           5:2]                 merge_offset;
-  logic      [          63:0]                 merge_addend;
-  logic                                       merge_ok;
-  logic      [     SET_W-1:0]                 query_set;
-  logic      [  NUM_WAYS-1:0]                 query_partial;
-  fau_loc_t                                   partial_wb_loc;
-  logic      [  2*BEAT_W-1:0]                 partial_wb_acc;
-  logic      [           7:0]                 partial_wb_split;
-  fau_loc_t                                   partial_snp_loc;
-  logic      [  2*BEAT_W-1:0]                 partial_snp_acc;
-  logic      [           7:0]                 partial_snp_split;
-  logic                                       snp_readout;
-  logic                                       fold_busy;
-  fau_loc_t                                   fold_busy_loc;
-  logic      [ NUM_BANKS-1:0]                 fold_req;
-  logic                                       fold_we;
-  logic      [BANK_ROW_W-1:0]                 fold_row;
-  logic      [ NUM_BANKS-1:0][     ROW_W-1:0] fold_wdata;
-  logic      [ NUM_BANKS-1:0]                 fold_gnt;
+  logic      [NUM_SETS*NUM_WAYS-1:0]                 watched_map;
+  logic                                              merge_valid;
+  fau_loc_t                                          merge_loc;
+  fau_size_e                                         merge_size;
+  logic      [                  5:2]                 merge_offset;
+  logic      [                 63:0]                 merge_addend;
+  logic                                              merge_ok;
+  logic      [            SET_W-1:0]                 query_set;
+  logic      [         NUM_WAYS-1:0]                 query_partial;
+  fau_loc_t                                          partial_wb_loc;
+  logic      [         2*BEAT_W-1:0]                 partial_wb_acc;
+  logic      [                  7:0]                 partial_wb_split;
+  fau_loc_t                                          partial_snp_loc;
+  logic      [         2*BEAT_W-1:0]                 partial_snp_acc;
+  logic      [                  7:0]                 partial_snp_split;
+  logic                                              snp_readout;
+  logic                                              fold_busy;
+  fau_loc_t                                          fold_busy_loc;
+  logic      [        NUM_BANKS-1:0]                 fold_req;
+  logic                                              fold_we;
+  logic      [       BANK_ROW_W-1:0]                 fold_row;
+  logic      [        NUM_BANKS-1:0][     ROW_W-1:0] fold_wdata;
+  logic      [        NUM_BANKS-1:0]                 fold_gnt;
 
   fau_store_tags #(
       .PEND_PORTS(FILL_SLOTS)
@@ -157,6 +159,7 @@ module fau_store
       .unwatch_loc    (sync_store_unwatch),
       .watchq_loc     (alu_store_watchq_loc),
       .watched        (store_alu_watched),
+      .watched_map    (watched_map),
       .dirty_loc      (dirty_loc),
       .dirty          (dirty),
       .pend_loc       (pend_loc),
@@ -265,6 +268,8 @@ module fau_store
       .snp_ready         (agent_store_snp_ready),
       .loss_valid        (store_sync_loss_valid),
       .loss_loc          (store_sync_loss),
+      .loss_ready        (sync_store_loss_ready),
+      .watched_map       (watched_map),
       .snoop_done        (store_sched_snoop_done),
       .release_done_valid(store_sched_release_done_valid),
       .release_done_lte  (store_sched_release_done_lte)

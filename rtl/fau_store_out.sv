@@ -51,11 +51,13 @@ module fau_store_out
     output fau_line_beat_t snp,
     input  logic           snp_ready,
 
-    output logic                 loss_valid,
-    output fau_loc_t             loss_loc,
-    output logic                 snoop_done,
-    output logic                 release_done_valid,
-    output logic     [LTE_W-1:0] release_done_lte
+    output logic                             loss_valid,
+    output fau_loc_t                         loss_loc,
+    input  logic                             loss_ready,
+    input  logic     [NUM_SETS*NUM_WAYS-1:0] watched_map,
+    output logic                             snoop_done,
+    output logic                             release_done_valid,
+    output logic     [            LTE_W-1:0] release_done_lte
 );
 
   localparam int unsigned WORDPAIRS = 4;
@@ -139,12 +141,12 @@ module fau_store_out
   logic     [  READERS-1:0]                rd_busy_q;
   logic     [  READERS-1:0]                rd_slotted_q;
   logic     [  READERS-1:0][WORDPAIRS-1:0] rd_need_q;
-  rd_line_t                                rd_q          [  READERS];
+  rd_line_t                                rd_q            [  READERS];
   logic     [  READERS-1:0]                rd_busy_d;
   logic     [  READERS-1:0]                rd_slotted_d;
   logic     [  READERS-1:0][WORDPAIRS-1:0] rd_need_d;
-  rd_line_t                                rd_d          [  READERS];
-  rd_line_t                                rd_now        [  READERS];
+  rd_line_t                                rd_d            [  READERS];
+  rd_line_t                                rd_now          [  READERS];
   rd_line_t                                pop_line;
   logic     [  READERS-1:0][WORDPAIRS-1:0] rd_granted;
   logic     [  READERS-1:0]                rd_take;
@@ -161,6 +163,7 @@ module fau_store_out
   logic                                    sum_valid_q;
   rd_line_t                                sum_q;
   logic                                    rd_complete;
+  logic                                    sum_watched_q;
 
   // write-back buffer
   logic     [    SLOTS-1:0]                wb_used_q;
@@ -168,8 +171,8 @@ module fau_store_out
   logic     [   SLOT_W-1:0]                wb_wr_q;
   logic     [   SLOT_W-1:0]                wb_rd_q;
   logic                                    wb_beat_q;
-  wb_hdr_t                                 wb_hdr_q      [    SLOTS];
-  logic     [LINE_BITS-1:0]                wb_data_q     [    SLOTS];
+  wb_hdr_t                                 wb_hdr_q        [    SLOTS];
+  logic     [LINE_BITS-1:0]                wb_data_q       [    SLOTS];
   logic                                    wb_accept;
 
   // snoop engine
@@ -186,10 +189,14 @@ module fau_store_out
   logic                                    snp_summed_q;
   logic                                    snp_sum_now;
   logic                                    snp_accept;
+  logic                                    snp_watched_q;
+  logic                                    snp_summed;
+  logic                                    snp_sel;
+  logic                                    wb_loss_first_q;
 
   logic                                    snp_fold_wait;
-  logic     [    ROW_W-1:0]                wb_sum        [WORDPAIRS];
-  logic     [    ROW_W-1:0]                snp_sum       [WORDPAIRS];
+  logic     [    ROW_W-1:0]                wb_sum          [WORDPAIRS];
+  logic     [    ROW_W-1:0]                snp_sum         [WORDPAIRS];
 
   // fold adders on the outbound path
   assign partial_wb_loc  = sum_q.req.loc;
@@ -272,12 +279,16 @@ module fau_store_out
   // the adder off the macro output path
   assign snp_sum_now   = snp_busy_q && (snp_need_q == '0) && (snp_got_q == '0) && !snp_summed_q;
 
-  // a snoop read-out takes the loss port first, a write-back read-out waits
-  assign snp_complete  = snp_busy_q && snp_summed_q;
-  assign rd_complete   = sum_valid_q && !snp_complete;
+  // only a watched line reports a loss, and a read-out completes once its
+  // loss is taken. A snoop read-out takes the loss port first, unless a
+  // write-back loss is already waiting.
+  assign snp_summed    = snp_busy_q && snp_summed_q;
+  assign snp_sel       = snp_summed && !wb_loss_first_q;
+  assign snp_complete  = snp_sel && (!snp_watched_q || loss_ready);
+  assign rd_complete   = sum_valid_q && !snp_sel && (!sum_watched_q || loss_ready);
 
-  assign loss_valid    = snp_complete || rd_complete;
-  assign loss_loc      = snp_complete ? snp_loc_q : sum_q.req.loc;
+  assign loss_valid    = snp_sel ? snp_watched_q : (sum_valid_q && sum_watched_q);
+  assign loss_loc      = snp_sel ? snp_loc_q : sum_q.req.loc;
   assign readout_valid = rd_complete;
   assign snp_readout   = snp_complete;
   assign readout_loc   = sum_q.req.loc;
@@ -322,13 +333,17 @@ module fau_store_out
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_busy_q    <= '0;
-      rd_slotted_q <= '0;
-      rd_need_q    <= '0;
-      got_q        <= '0;
-      land_valid_q <= 1'b0;
-      sum_valid_q  <= 1'b0;
+      rd_busy_q       <= '0;
+      rd_slotted_q    <= '0;
+      rd_need_q       <= '0;
+      got_q           <= '0;
+      land_valid_q    <= 1'b0;
+      sum_valid_q     <= 1'b0;
+      sum_watched_q   <= 1'b0;
+      wb_loss_first_q <= 1'b0;
     end else begin
+      wb_loss_first_q <= !snp_sel && sum_valid_q && sum_watched_q && !loss_ready;
+      if (land_move) sum_watched_q <= watched_map[{land_q.req.loc.set, land_q.req.loc.way}];
       rd_busy_q    <= rd_busy_d;
       rd_slotted_q <= rd_slotted_d;
       rd_need_q    <= rd_need_d;
@@ -426,8 +441,10 @@ module fau_store_out
       snp_need_q <= '0;
       snp_got_q <= '0;
       snp_summed_q <= 1'b0;
+      snp_watched_q <= 1'b0;
     end else begin
       snp_got_q <= snp_granted;
+      if (snp_sum_now) snp_watched_q <= watched_map[{snp_loc_q.set, snp_loc_q.way}];
       if (snp_sum_now) snp_summed_q <= 1'b1;
       if (snp_complete) snp_summed_q <= 1'b0;
       if (snoop_valid) begin

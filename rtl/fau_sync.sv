@@ -10,6 +10,7 @@ module fau_sync
     input  fau_sync_evt_t             alu_sync_evt,
     input  logic                      store_sync_loss_valid,
     input  fau_loc_t                  store_sync_loss,
+    output logic                      sync_store_loss_ready,
     input  logic                      regs_sync_bar_reset_valid,
     input  logic          [BAR_W-1:0] regs_sync_bar_reset_id,
     output logic                      sync_sched_recheck_valid,
@@ -20,12 +21,16 @@ module fau_sync
     output fau_rsp_t                  sync_egress_rsp,
     input  logic                      egress_sync_rsp_ready,
     output logic                      sync_store_unwatch_valid,
-    output fau_loc_t                  sync_store_unwatch
+    output fau_loc_t                  sync_store_unwatch,
+    output logic                      sync_regs_log_valid,
+    output fau_log_t                  sync_regs_log
 );
 
   localparam int unsigned KEY_W = $bits(fau_loc_t);
   localparam int unsigned EVQ_DEPTH = 16;
-  localparam int unsigned EVQ_THROTTLE = 6;
+  localparam int unsigned ALU_EVENTS_IN_FLIGHT = 6;
+  localparam int unsigned EVQ_THROTTLE = EVQ_DEPTH - ALU_EVENTS_IN_FLIGHT;
+  localparam int unsigned USED_W = $clog2(NUM_WAITERS + 1);
   localparam int unsigned RSP_DEPTH = 4;
   localparam int unsigned RSP_CNT_W = $clog2(RSP_DEPTH + 1);
   localparam int unsigned RECHECK_DEPTH = 3;
@@ -77,13 +82,22 @@ module fau_sync
   logic          [  NUM_WAITERS-1:0] entry_inflight;
   logic          [  NUM_WAITERS-1:0] recheck_req;
   logic          [  NUM_WAITERS-1:0] loc_match;
+  logic          [  NUM_WAITERS-1:0] loss_match;
   logic          [  NUM_WAITERS-1:0] abort_hit;
   logic          [  NUM_WAITERS-1:0] release_hit;
   logic          [  NUM_WAITERS-1:0] unwatch_match;
 
+  // reset state, losses and barrier resets
+  logic                              active_q;
+  logic                              loss_valid_q;
+  fau_loc_t                          loss_loc_q;
+  logic                              bar_reset_valid_q;
+  logic          [        BAR_W-1:0] bar_reset_id_q;
+  logic          [       USED_W-1:0] used_count_q;
+
   // event queue
   logic                              evq_head_valid;
-  logic                              evq_head_loss;
+  logic                              evq_head_lost;
   fau_sync_evt_t                     evq_head;
   logic                              evq_pop;
   logic                              evq_park_hit;
@@ -105,30 +119,41 @@ module fau_sync
   logic                              sweep_prio_valid_q;
   logic          [     WAITER_W-1:0] sweep_prio_idx_q;
 
-  // barrier decision
+  // barrier arrival and decision stages
+  logic                              bar_take;
+  logic                              bar_a_valid_q;
+  fau_bar_req_t                      bar_a_q;
+  logic                              bar_table_full;
   logic                              bar_err;
   logic                              bar_last;
   logic                              bar_park;
   logic          [    BAR_GEN_W-1:0] bar_gen;
+  logic                              bar_t_valid_q;
+  logic                              bar_t_err_q;
+  logic                              bar_t_last_q;
+  logic                              bar_t_park_q;
+  logic          [    BAR_GEN_W-1:0] bar_t_gen_q;
+  logic          [        RID_W-1:0] bar_t_rid_q;
+  logic          [        TAG_W-1:0] bar_t_tag_q;
+  logic          [        BAR_W-1:0] bar_t_id_q;
+  logic                              bar_t_abort;
 
   // per-cycle slot decisions
   logic                              lane_free;
   logic                              ev_park;
+  logic                              ev_park_lost;
   logic                              ev_write;
   logic                              ev_recheck;
-  logic                              ev_loss;
   logic                              ev_wake;
   logic                              ev_retry;
   logic                              ev_go;
   logic                              ev_ram;
   logic                              ev_lane;
-  logic                              bar_go;
   logic                              bar_ram;
   logic                              bar_lane;
   logic                              answer_req;
   logic          [     WAITER_W-1:0] answer_idx;
   logic                              answer_ok;
-  logic                              answer_slot;
   logic                              answer_go;
   logic                              recheck_ok;
   logic                              recheck_credit;
@@ -179,6 +204,26 @@ module fau_sync
   logic          [        KEY_W-1:0] unwatch_loc_q;
   logic                              unwatch_alu_park;
 
+  // out of reset, losses and barrier resets
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q          <= 1'b0;
+      loss_valid_q      <= 1'b0;
+      loss_loc_q        <= '0;
+      bar_reset_valid_q <= 1'b0;
+      bar_reset_id_q    <= '0;
+    end else begin
+      active_q          <= 1'b1;
+      loss_valid_q      <= store_sync_loss_valid && sync_store_loss_ready;
+      bar_reset_valid_q <= regs_sync_bar_reset_valid;
+      if (store_sync_loss_valid) loss_loc_q <= store_sync_loss;
+      if (regs_sync_bar_reset_valid) bar_reset_id_q <= regs_sync_bar_reset_id;
+    end
+  end
+
+  // losses bypass the event queue, so they never wait behind answers
+  assign sync_store_loss_ready = active_q;
+
   fau_sync_evq #(
       .DEPTH      (EVQ_DEPTH),
       .THROTTLE_AT(EVQ_THROTTLE)
@@ -187,10 +232,10 @@ module fau_sync
       .rst_n         (rst_n),
       .alu_evt_valid (alu_sync_evt_valid),
       .alu_evt       (alu_sync_evt),
-      .loss_valid    (store_sync_loss_valid),
-      .loss_loc      (store_sync_loss),
+      .loss_valid    (loss_valid_q),
+      .loss_loc      (loss_loc_q),
       .head_valid    (evq_head_valid),
-      .head_loss     (evq_head_loss),
+      .head_lost     (evq_head_lost),
       .head_evt      (evq_head),
       .pop           (evq_pop),
       .park_query_loc(unwatch_loc_q),
@@ -198,20 +243,77 @@ module fau_sync
       .throttle      (sync_sched_throttle)
   );
 
+  // barrier arrivals, registered, decided, then applied to the table
+  assign sync_ingress_bar_ready = active_q &&
+      ((RSP_CNT_W'(rsp_count) + RSP_CNT_W'(lane_q) + RSP_CNT_W'(bar_a_valid_q) +
+        RSP_CNT_W'(bar_t_valid_q) + RSP_CNT_W'(1)) < RSP_CNT_W'(RSP_DEPTH));
+  assign bar_take = ingress_sync_bar_valid && sync_ingress_bar_ready;
+  assign bar_table_full = (used_count_q + USED_W'(bar_t_valid_q && bar_t_park_q)) >=
+                          USED_W'(NUM_WAITERS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_a_valid_q <= 1'b0;
+      bar_t_valid_q <= 1'b0;
+      bar_t_err_q   <= 1'b0;
+      bar_t_last_q  <= 1'b0;
+      bar_t_park_q  <= 1'b0;
+    end else begin
+      bar_a_valid_q <= bar_take;
+      bar_t_valid_q <= bar_a_valid_q;
+      if (bar_a_valid_q) begin
+        bar_t_err_q  <= bar_err;
+        bar_t_last_q <= bar_last;
+        bar_t_park_q <= bar_park;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bar_take) bar_a_q <= ingress_sync_bar;
+    if (bar_a_valid_q) begin
+      bar_t_rid_q <= bar_a_q.rid;
+      bar_t_tag_q <= bar_a_q.tag;
+      bar_t_id_q  <= bar_a_q.id;
+      bar_t_gen_q <= bar_gen;
+    end
+  end
+
   fau_sync_barrier u_barrier (
       .clk         (clk),
       .rst_n       (rst_n),
-      .arrive_valid(bar_go),
-      .arrive_id   (ingress_sync_bar.id),
-      .arrive_count(ingress_sync_bar.count),
-      .table_full  (!free_valid_q),
-      .reset_valid (regs_sync_bar_reset_valid),
-      .reset_id    (regs_sync_bar_reset_id),
+      .arrive_valid(bar_a_valid_q),
+      .arrive_id   (bar_a_q.id),
+      .arrive_count(bar_a_q.count),
+      .table_full  (bar_table_full),
+      .reset_valid (bar_reset_valid_q),
+      .reset_id    (bar_reset_id_q),
       .result_err  (bar_err),
       .result_last (bar_last),
       .result_park (bar_park),
       .result_gen  (bar_gen)
   );
+
+  // a reset after the decision aborts the arrival as it parks
+  assign bar_t_abort = bar_reset_valid_q && (bar_reset_id_q == bar_t_id_q);
+  assign bar_ram = bar_t_valid_q && bar_t_park_q;
+  assign bar_lane = bar_t_valid_q && !bar_t_park_q;
+
+  assign sync_regs_log_valid = bar_t_valid_q && bar_t_err_q;
+
+  always_comb begin
+    sync_regs_log        = '0;
+    sync_regs_log.code   = ST_ERR_BARRIER;
+    sync_regs_log.opcode = OP_BARRIER;
+    sync_regs_log.rid    = bar_t_rid_q;
+    sync_regs_log.tag    = bar_t_tag_q;
+  end
+
+  // waiters and arrivals in the table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) used_count_q <= '0;
+    else used_count_q <= used_count_q + USED_W'(alloc_go) - USED_W'(free_go);
+  end
 
   fau_sync_sweep u_sweep (
       .clk           (clk),
@@ -235,86 +337,81 @@ module fau_sync
                           !entry_inflight[i] && !table_q[i].answer;
       loc_match[i]      = table_q[i].valid && !table_q[i].barrier && !table_q[i].answer &&
                           (table_q[i].key == evq_head.loc);
-      abort_hit[i]      = regs_sync_bar_reset_valid && table_q[i].valid && table_q[i].barrier &&
-                          !table_q[i].answer &&
-                          (table_q[i].key == KEY_W'(regs_sync_bar_reset_id));
-      release_hit[i]    = bar_go && bar_last && table_q[i].valid && table_q[i].barrier &&
-                          !table_q[i].answer && !abort_hit[i] &&
-                          (table_q[i].key == KEY_W'(ingress_sync_bar.id));
+      loss_match[i]     = loss_valid_q && table_q[i].valid && !table_q[i].barrier &&
+                          !table_q[i].answer && (table_q[i].key == loss_loc_q);
+      release_hit[i]    = bar_t_valid_q && bar_t_last_q && table_q[i].valid &&
+                          table_q[i].barrier && !table_q[i].answer &&
+                          (table_q[i].key == KEY_W'(bar_t_id_q));
+      abort_hit[i]      = bar_reset_valid_q && table_q[i].valid && table_q[i].barrier &&
+                          !table_q[i].answer && !release_hit[i] &&
+                          (table_q[i].key == KEY_W'(bar_reset_id_q));
       unwatch_match[i]  = table_q[i].valid && !table_q[i].barrier &&
                           (table_q[i].key == unwatch_loc_q);
     end
   end
 
   fau_sync_pick #(
-      .N          (NUM_WAITERS),
-      .ROUND_ROBIN(1'b0)
+      .N     (NUM_WAITERS),
+      .STICKY(1'b1)
   ) u_free_pick (
       .clk         (clk),
       .rst_n       (rst_n),
       .req         (~entry_valid),
-      .drop_valid  (alloc_go),
-      .drop_idx    (free_idx_q),
       .used        (alloc_go),
       .pick_valid_q(free_valid_q),
       .pick_idx_q  (free_idx_q)
   );
 
   fau_sync_pick #(
-      .N          (NUM_WAITERS),
-      .ROUND_ROBIN(1'b1)
+      .N     (NUM_WAITERS),
+      .STICKY(1'b0)
   ) u_recheck_pick (
       .clk         (clk),
       .rst_n       (rst_n),
       .req         (recheck_req),
-      .drop_valid  (recheck_go),
-      .drop_idx    (recheck_cand_idx_q),
       .used        (recheck_go),
       .pick_valid_q(recheck_cand_valid_q),
       .pick_idx_q  (recheck_cand_idx_q)
   );
 
   fau_sync_pick #(
-      .N          (NUM_WAITERS),
-      .ROUND_ROBIN(1'b1)
+      .N     (NUM_WAITERS),
+      .STICKY(1'b0)
   ) u_answer_pick (
       .clk         (clk),
       .rst_n       (rst_n),
       .req         (entry_answer),
-      .drop_valid  (answer_go),
-      .drop_idx    (answer_idx),
       .used        (answer_go && !sweep_prio_valid_q),
       .pick_valid_q(answer_cand_valid_q),
       .pick_idx_q  (answer_cand_idx_q)
   );
 
-  // slot arbitration: answers, then events, then barrier arrivals, then rechecks
-  assign lane_free = (RSP_CNT_W'(rsp_count) + RSP_CNT_W'(lane_q)) < RSP_CNT_W'(RSP_DEPTH);
+  // slot arbitration: barrier stage, answers, events, rechecks
+  // lanes for arrivals in the two barrier stages are held back from the others
+  assign lane_free = (RSP_CNT_W'(rsp_count) + RSP_CNT_W'(lane_q) + RSP_CNT_W'(bar_a_valid_q) +
+                      RSP_CNT_W'(bar_t_valid_q)) < RSP_CNT_W'(RSP_DEPTH);
 
   always_comb begin
     answer_req = sweep_prio_valid_q || answer_cand_valid_q;
     answer_idx = sweep_prio_valid_q ? sweep_prio_idx_q : answer_cand_idx_q;
     answer_ok = table_q[answer_idx].valid && table_q[answer_idx].answer;
-    answer_slot = lane_free;
-    answer_go = answer_req && answer_ok && answer_slot;
+    answer_go = answer_req && answer_ok && lane_free && !bar_t_valid_q;
 
-    ev_park = evq_head_valid && !evq_head_loss && (evq_head.kind == EV_PARK);
-    ev_write = evq_head_valid && !evq_head_loss && (evq_head.kind == EV_WRITE);
-    ev_recheck = evq_head_valid && !evq_head_loss && (evq_head.kind == EV_RECHECK);
-    ev_loss = evq_head_valid && evq_head_loss;
+    ev_park = evq_head_valid && (evq_head.kind == EV_PARK);
+    ev_write = evq_head_valid && (evq_head.kind == EV_WRITE);
+    ev_recheck = evq_head_valid && (evq_head.kind == EV_RECHECK);
+    ev_park_lost = evq_head_lost || (loss_valid_q && (evq_head.loc == loss_loc_q));
     ev_wake = ev_recheck && evq_head.differs && !table_q[evq_head.waiter].lost;
     ev_retry = ev_park && !free_valid_q;
-    ev_go      = evq_head_valid && !((ev_wake || ev_retry) && (answer_go || !lane_free)) &&
-                 !(ev_park && free_valid_q && (answer_go || !park_allowed));
+
+    // a park also waits while an arrival is being decided, which counts on no other allocation
+    ev_go      = evq_head_valid &&
+                 !((ev_wake || ev_retry) && (answer_go || !lane_free || bar_t_valid_q)) &&
+                 !(ev_park && free_valid_q &&
+                   (answer_go || !park_allowed || bar_t_valid_q || bar_a_valid_q));
     ev_ram = ev_go && (ev_wake || (ev_park && free_valid_q));
     ev_lane = ev_go && (ev_wake || ev_retry);
     evq_pop = ev_go;
-
-    // ready must not depend on valid, so it does not look at the arrival itself
-    sync_ingress_bar_ready = !answer_go && !ev_ram && !ev_lane && lane_free;
-    bar_go = ingress_sync_bar_valid && sync_ingress_bar_ready;
-    bar_ram = bar_go && bar_park;
-    bar_lane = bar_go && !bar_park;
 
     recheck_credit = (RECHECK_CNT_W'(recheck_count) +
                       RECHECK_CNT_W'(read_kind_q == READ_RECHECK)) <
@@ -342,7 +439,11 @@ module fau_sync
         table_d[i].valid   = 1'b1;
         table_d[i].barrier = bar_ram;
         table_d[i].timed   = !bar_ram && (evq_head.timeout != '0);
-        table_d[i].key     = bar_ram ? KEY_W'(ingress_sync_bar.id) : evq_head.loc;
+        table_d[i].key     = bar_ram ? KEY_W'(bar_t_id_q) : evq_head.loc;
+        if (bar_ram ? bar_t_abort : ev_park_lost) begin
+          table_d[i].answer = 1'b1;
+          table_d[i].code   = bar_ram ? ANS_ABORTED : ANS_RECHECK;
+        end
       end
 
       // recheck issue
@@ -353,15 +454,6 @@ module fau_sync
 
       // events
       if (ev_go && ev_write && loc_match[i]) table_d[i].pending = 1'b1;
-      if (ev_go && ev_loss && loc_match[i]) begin
-        if (table_d[i].inflight) begin
-          table_d[i].lost = 1'b1;
-        end else begin
-          table_d[i].answer  = 1'b1;
-          table_d[i].code    = ANS_RECHECK;
-          table_d[i].pending = 1'b0;
-        end
-      end
       if (ev_go && ev_recheck && (evq_head.waiter == WAITER_W'(i)) && table_q[i].inflight) begin
         table_d[i].inflight = 1'b0;
         if (table_q[i].lost) begin
@@ -371,6 +463,17 @@ module fau_sync
         end else if (!evq_head.differs && table_q[i].expired) begin
           table_d[i].answer  = 1'b1;
           table_d[i].code    = ANS_TIMEOUT;
+          table_d[i].pending = 1'b0;
+        end
+      end
+
+      // loss of the line
+      if (loss_match[i] && !table_d[i].answer) begin
+        if (table_d[i].inflight) begin
+          table_d[i].lost = 1'b1;
+        end else begin
+          table_d[i].answer  = 1'b1;
+          table_d[i].code    = ANS_RECHECK;
           table_d[i].pending = 1'b0;
         end
       end
@@ -428,9 +531,9 @@ module fau_sync
   always_comb begin
     ram_wpayload = '0;
     if (bar_ram) begin
-      ram_wpayload.rid = ingress_sync_bar.rid;
-      ram_wpayload.tag = ingress_sync_bar.tag;
-      ram_wpayload.gen = bar_gen;
+      ram_wpayload.rid = bar_t_rid_q;
+      ram_wpayload.tag = bar_t_tag_q;
+      ram_wpayload.gen = bar_t_gen_q;
     end else begin
       ram_wpayload.rid    = evq_head.rid;
       ram_wpayload.tag    = evq_head.tag;
@@ -464,13 +567,13 @@ module fau_sync
   // immediate responses
   always_comb begin
     imm_rsp_d        = '0;
-    imm_rsp_d.rid    = ev_lane ? evq_head.rid : ingress_sync_bar.rid;
-    imm_rsp_d.tag    = ev_lane ? evq_head.tag : ingress_sync_bar.tag;
+    imm_rsp_d.rid    = ev_lane ? evq_head.rid : bar_t_rid_q;
+    imm_rsp_d.tag    = ev_lane ? evq_head.tag : bar_t_tag_q;
     imm_rsp_d.status = ST_RETRY;
-    if (!ev_lane && bar_err) imm_rsp_d.status = ST_ERR_BARRIER;
-    if (!ev_lane && bar_last) begin
+    if (!ev_lane && bar_t_err_q) imm_rsp_d.status = ST_ERR_BARRIER;
+    if (!ev_lane && bar_t_last_q) begin
       imm_rsp_d.status = ST_OK;
-      imm_rsp_d.data   = OPND_W'(bar_gen);
+      imm_rsp_d.data   = OPND_W'(bar_t_gen_q);
     end
   end
 
@@ -569,14 +672,15 @@ module fau_sync
       .count     (recheck_count)
   );
 
-  // unwatch once no waiter or queued park is left on the line
+  // unwatch once no waiter or queued park is left on the line, also after a park got RETRY
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unwatch_check_q <= 1'b0;
       unwatch_loc_q   <= '0;
     end else begin
-      unwatch_check_q <= free_go && !table_q[free_entry].barrier;
-      if (free_go) unwatch_loc_q <= table_q[free_entry].key;
+      unwatch_check_q <= (free_go && !table_q[free_entry].barrier) || (ev_go && ev_retry);
+      if (ev_go && ev_retry) unwatch_loc_q <= KEY_W'(evq_head.loc);
+      else if (free_go) unwatch_loc_q <= table_q[free_entry].key;
     end
   end
 

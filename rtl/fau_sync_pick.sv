@@ -1,25 +1,23 @@
 module fau_sync_pick #(
     parameter int unsigned N = 256,
-    parameter bit ROUND_ROBIN = 1'b1,
+    parameter bit STICKY = 1'b0,
     localparam int unsigned IDX_W = $clog2(N)
 ) (
     input  logic             clk,
     input  logic             rst_n,
     input  logic [    N-1:0] req,
-    input  logic             drop_valid,
-    input  logic [IDX_W-1:0] drop_idx,
     input  logic             used,
     output logic             pick_valid_q,
     output logic [IDX_W-1:0] pick_idx_q
 );
 
-  logic [    N-1:0] mask_q;
   logic [    N-1:0] eligible;
   logic [    N-1:0] eligible_high;
   logic             low_valid;
   logic [IDX_W-1:0] low_idx;
   logic             high_valid;
   logic [IDX_W-1:0] high_idx;
+  logic             keep;
   logic             next_valid;
   logic [IDX_W-1:0] next_idx;
 
@@ -42,16 +40,21 @@ module fau_sync_pick #(
     return {node_valid[0], node_idx[0]};
   endfunction
 
+  // the search starts above the current pick and skips it, so a pick used
+  // in this cycle is never offered again from the stale request vector
   always_comb begin
     eligible = req;
-    if (drop_valid) eligible[drop_idx] = 1'b0;
-    eligible_high = eligible & mask_q;
+    if (pick_valid_q) eligible[pick_idx_q] = 1'b0;
+    for (int i = 0; i < N; i++) eligible_high[i] = eligible[i] && (IDX_W'(i) > pick_idx_q);
   end
 
-  assign {low_valid, low_idx}   = first_set(eligible);
+  assign {low_valid, low_idx} = first_set(eligible);
   assign {high_valid, high_idx} = first_set(eligible_high);
-  assign next_valid             = low_valid;
-  assign next_idx               = high_valid ? high_idx : low_idx;
+
+  // a sticky pick stays on an unused entry that is still requesting
+  assign keep = STICKY && pick_valid_q && req[pick_idx_q] && !used;
+  assign next_valid = keep || low_valid;
+  assign next_idx = keep ? pick_idx_q : (high_valid ? high_idx : low_idx);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,15 +63,6 @@ module fau_sync_pick #(
     end else begin
       pick_valid_q <= next_valid;
       if (next_valid) pick_idx_q <= next_idx;
-    end
-  end
-
-  // entries above the last one used go first
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mask_q <= '0;
-    end else if (ROUND_ROBIN && used) begin
-      for (int i = 0; i < N; i++) mask_q[i] <= (IDX_W'(i) > pick_idx_q);
     end
   end
 

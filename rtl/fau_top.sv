@@ -174,6 +174,9 @@ module fau_top
   fau_rsp_t                           sync_egress_rsp;
   logic                               sync_store_unwatch_valid;
   fau_loc_t                           sync_store_unwatch;
+  logic                               sync_store_loss_ready;
+  logic                               sync_regs_log_valid;
+  fau_log_t                           sync_regs_log;
 
   // registers
   fau_region_t [NUM_REGIONS-1:0]      regs_ingress_region;
@@ -324,6 +327,7 @@ module fau_top
     .agent_store_snp_ready         (agent_store_snp_ready),
     .store_sync_loss_valid         (store_sync_loss_valid),
     .store_sync_loss               (store_sync_loss),
+    .sync_store_loss_ready         (sync_store_loss_ready),
     .sync_store_unwatch_valid      (sync_store_unwatch_valid),
     .sync_store_unwatch            (sync_store_unwatch)
   );
@@ -413,6 +417,7 @@ module fau_top
     .alu_sync_evt             (alu_sync_evt),
     .store_sync_loss_valid    (store_sync_loss_valid),
     .store_sync_loss          (store_sync_loss),
+    .sync_store_loss_ready    (sync_store_loss_ready),
     .regs_sync_bar_reset_valid(regs_sync_bar_reset_valid),
     .regs_sync_bar_reset_id   (regs_sync_bar_reset_id),
     .sync_sched_recheck_valid (sync_sched_recheck_valid),
@@ -423,7 +428,9 @@ module fau_top
     .sync_egress_rsp          (sync_egress_rsp),
     .egress_sync_rsp_ready    (egress_sync_rsp_ready),
     .sync_store_unwatch_valid (sync_store_unwatch_valid),
-    .sync_store_unwatch       (sync_store_unwatch)
+    .sync_store_unwatch       (sync_store_unwatch),
+    .sync_regs_log_valid      (sync_regs_log_valid),
+    .sync_regs_log            (sync_regs_log)
   );
 
   fau_egress u_egress (
@@ -469,6 +476,8 @@ module fau_top
     .ingress_regs_log         (ingress_regs_log),
     .agent_regs_log_valid     (agent_regs_log_valid),
     .agent_regs_log           (agent_regs_log),
+    .sync_regs_log_valid      (sync_regs_log_valid),
+    .sync_regs_log            (sync_regs_log),
     .regs_sync_bar_reset_valid(regs_sync_bar_reset_valid),
     .regs_sync_bar_reset_id   (regs_sync_bar_reset_id),
     .fau_soc_irq              (fau_soc_irq)

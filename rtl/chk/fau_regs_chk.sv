@@ -19,6 +19,8 @@ module fau_regs_chk
     input logic        [NUM_REGIONS-1:0] sched_regs_region_busy,
     input logic        [NUM_REGIONS-1:0] pending_q,
     input logic                          commit,
+    input logic                          wr_apply,
+    input logic        [NUM_REGIONS-1:0] apply_mask,
     input logic        [  LOG_CNT_W-1:0] log_count_q,
     input logic        [            7:0] log_lost_q,
     input logic                          log_clear_lost,
@@ -53,8 +55,17 @@ module fau_regs_chk
   )));
 
   // apply
-  a_hold_is_pending :
-  assert property (regs_ingress_hold == (pending_q != '0));
+  a_hold_from_apply :
+  assert property ((wr_apply && (apply_mask != '0)) |=> regs_ingress_hold);
+
+  a_hold_until_commit :
+  assert property ((regs_ingress_hold && !commit) |=> regs_ingress_hold);
+
+  a_hold_ends_at_commit :
+  assert property ((commit && (apply_mask == '0)) |=> !regs_ingress_hold);
+
+  a_no_hold_without_apply :
+  assert property ((!regs_ingress_hold && !(wr_apply && (apply_mask != '0))) |=> !regs_ingress_hold);
 
   a_commit_not_busy :
   assert property (commit |-> ((pending_q & (ingress_regs_region_busy | sched_regs_region_busy)) == '0));
@@ -97,6 +108,8 @@ bind fau_regs fau_regs_chk u_regs_chk (
     .sched_regs_region_busy   (sched_regs_region_busy),
     .pending_q                (pending_q),
     .commit                   (commit),
+    .wr_apply                 (wr_apply),
+    .apply_mask               (apply_mask),
     .log_count_q              (log_count_q),
     .log_lost_q               (log_lost_q),
     .log_clear_lost           (log_clear_lost),

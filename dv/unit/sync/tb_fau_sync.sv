@@ -20,6 +20,7 @@ module tb_fau_sync;
   fau_sync_evt_t             alu_sync_evt;
   logic                      store_sync_loss_valid;
   fau_loc_t                  store_sync_loss;
+  logic                      sync_store_loss_ready;
   logic                      regs_sync_bar_reset_valid;
   logic          [BAR_W-1:0] regs_sync_bar_reset_id;
   logic                      sync_sched_recheck_valid;
@@ -31,6 +32,8 @@ module tb_fau_sync;
   logic                      egress_sync_rsp_ready;
   logic                      sync_store_unwatch_valid;
   fau_loc_t                  sync_store_unwatch;
+  logic                      sync_regs_log_valid;
+  fau_log_t                  sync_regs_log;
 
   fau_sync dut (
       .clk                      (clk),
@@ -42,6 +45,7 @@ module tb_fau_sync;
       .alu_sync_evt             (alu_sync_evt),
       .store_sync_loss_valid    (store_sync_loss_valid),
       .store_sync_loss          (store_sync_loss),
+      .sync_store_loss_ready    (sync_store_loss_ready),
       .regs_sync_bar_reset_valid(regs_sync_bar_reset_valid),
       .regs_sync_bar_reset_id   (regs_sync_bar_reset_id),
       .sync_sched_recheck_valid (sync_sched_recheck_valid),
@@ -52,7 +56,9 @@ module tb_fau_sync;
       .sync_egress_rsp          (sync_egress_rsp),
       .egress_sync_rsp_ready    (egress_sync_rsp_ready),
       .sync_store_unwatch_valid (sync_store_unwatch_valid),
-      .sync_store_unwatch       (sync_store_unwatch)
+      .sync_store_unwatch       (sync_store_unwatch),
+      .sync_regs_log_valid      (sync_regs_log_valid),
+      .sync_regs_log            (sync_regs_log)
   );
 
   initial begin
@@ -94,6 +100,7 @@ module tb_fau_sync;
   waiter_c             waiters             [int];
   bar_expect_t         bar_expect          [int];
   int                  bar_pending         [int];
+  bit                  err_logged          [int];
   bar_model_t          bars                [NUM_BARRIERS];
   fau_loc_t            locs                [    NUM_LOCS];
   logic         [63:0] mem                 [    NUM_LOCS] [NUM_WORDS];
@@ -122,6 +129,7 @@ module tb_fau_sync;
   int                  timeout_max;
   bit                  allow_full;
   int                  hold_recheck;
+  int                  loss_flood;
 
   // one cycle of forced stimulus, consumed by the driver
   bit                  force_bar;
@@ -202,6 +210,10 @@ module tb_fau_sync;
       endcase
       waiters.delete(id);
     end else if (bar_expect.exists(id)) begin
+      if (bar_expect[id].status == ST_ERR_BARRIER) begin
+        check(err_logged.exists(id), $sformatf("arrival %0d ERR_BARRIER not logged", id));
+        err_logged.delete(id);
+      end
       check(rsp.status == bar_expect[id].status && rsp.data == {112'b0, bar_expect[id].gen},
             $sformatf(
             "arrival %0d got %0d/%0h, expected %0d/%0h",
@@ -359,6 +371,14 @@ module tb_fau_sync;
     check(!bad, $sformatf("unwatch of loc %0d with a parked waiter", index));
   endfunction
 
+  function automatic void check_log(fau_log_t entry);
+    int id = {16'b0, entry.rid, entry.tag};
+    check(bar_expect.exists(id) && bar_expect[id].status == ST_ERR_BARRIER && !err_logged.exists(id
+          ) && entry.code == ST_ERR_BARRIER && entry.opcode == OP_BARRIER && entry.addr == '0,
+          $sformatf("log entry for arrival %0d", id));
+    err_logged[id] = 1'b1;
+  endfunction
+
   function automatic void check_recheck(fau_issue_t issue);
     int loc = loc_index(issue.loc);
     bit found = 1'b0;
@@ -433,11 +453,15 @@ module tb_fau_sync;
     end
 
     // a loss never meets an op of its line in the alu
-    if (can_issue && $urandom_range(0, 999) < loss_pct) begin
+    if (loss_flood > 0) begin
+      loss_loc = 1 + (loss_flood % (NUM_LOCS - 1));
+      loss_flood--;
+    end else if (can_issue && $urandom_range(0, 999) < loss_pct) begin
       loss_loc = $urandom_range(0, NUM_LOCS - 1);
       if (loc_in_alu(loss_loc) || (alu_sync_evt_valid && alu_sync_evt.loc == locs[loss_loc]))
         loss_loc = -1;
     end
+    if (!sync_store_loss_ready) loss_loc = -1;
     if (loss_loc >= 0) begin
       store_sync_loss_valid = 1'b1;
       store_sync_loss       = locs[loss_loc];
@@ -496,6 +520,7 @@ module tb_fau_sync;
       alu_pipe.push_back('{now + ALU_LATENCY, sync_sched_recheck});
     end
     if (sync_store_unwatch_valid) check_unwatch(sync_store_unwatch);
+    if (sync_regs_log_valid) check_log(sync_regs_log);
     check_obligations();
 
     @(posedge clk);
@@ -685,6 +710,39 @@ module tb_fau_sync;
     drain("full table");
   endtask
 
+  // answers blocked at egress while a wake waits and losses stream in
+  task automatic phase_loss_flood();
+    int id;
+    int waiter;
+    int tries;
+    quiet();
+    for (int loc = 0; loc < NUM_LOCS; loc++) park_directed(loc, 0, id);
+    park_directed(0, 0, waiter);
+    run(10);
+    rsp_ready_pct = 0;
+    for (int i = 0; i < 4; i++) begin
+      force_bar_req       = '0;
+      force_bar_req.id    = BAR_W'(20 + i);
+      force_bar_req.count = BAR_COUNT_W'(1);
+      force_bar           = 1'b1;
+      tries               = 0;
+      step();
+      while (ingress_sync_bar_valid && !bar_accepted && tries < 20) begin
+        step();
+        tries++;
+      end
+    end
+    write_directed(0, waiters[waiter].offset[5:3], ~mem[0][waiters[waiter].offset[5:3]]);
+    run(20);
+    check(waiters.exists(waiter), "wake held while egress is blocked");
+    loss_flood = 20;
+    run(40);
+    rsp_ready_pct = 100;
+    run(50);
+    check(!waiters.exists(waiter), "waiter answered after the loss flood");
+    drain("loss flood");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -711,6 +769,7 @@ module tb_fau_sync;
     force_park_loc            = -1;
     force_write_loc           = -1;
     hold_recheck              = 0;
+    loss_flood                = 0;
     timeout_max               = 0;
     bar_ids                   = 1;
     bar_max_count             = 1;
@@ -724,6 +783,7 @@ module tb_fau_sync;
     phase_timeout_in_recheck(1'b1);
     phase_sweep_load();
     phase_full_table();
+    phase_loss_flood();
     phase_random(20000, 1'b1);
     phase_random(20000, 1'b0);
 
