@@ -112,6 +112,7 @@ module fau_sched
   fau_loc_t                                    snoop_block_loc;
   logic      [    NUM_LTE-1:0]                 lte_lookup;
   logic      [    NUM_LTE-1:0]                 lte_ready;
+  logic      [    NUM_LTE-1:0]                 lte_closing;
 
   // issue
   logic      [    NUM_LTE-1:0]                 eligible;
@@ -171,6 +172,7 @@ module fau_sched
       .snoop_match                 (snoop_match),
       .lte_lookup                  (lte_lookup),
       .lte_ready                   (lte_ready),
+      .lte_closing                 (lte_closing),
       .snoop_lookup_valid          (snoop_lookup_valid),
       .snoop_lookup_lte            (snoop_lookup_lte),
       .snoop_alloc                 (snoop_alloc),
@@ -222,6 +224,7 @@ module fau_sched
       .snoop_pin                     (snoop_pin),
       .lte_lookup                    (lte_lookup),
       .lte_ready                     (lte_ready),
+      .lte_closing                   (lte_closing),
       .commit                        (commit),
       .commit_lte                    (commit_lte),
       .i_valid                       (sched_alu_issue_valid),

@@ -61,15 +61,6 @@ module fau_sched_issue
   logic                         recheck_force;
   logic                         recheck_take;
 
-  function automatic logic [LTE_W-1:0] first_index(logic [NUM_LTE-1:0] vec);
-    logic [LTE_W-1:0] idx;
-    idx = '0;
-    for (int e = NUM_LTE - 1; e >= 0; e--) begin
-      if (vec[e]) idx = LTE_W'(e);
-    end
-    return idx;
-  endfunction
-
   // The stall only gates enables, to keep it off the line choice.
   assign i_load      = !i_valid_q || !alu_sched_stall;
   assign slot_free   = (slots_q != '0) && !sync_sched_throttle;
@@ -96,20 +87,22 @@ module fau_sched_issue
     else pick = rr_gnt;
   end
 
-  assign commit_lte = first_index(pick);
-
+  // pick is one-hot, so the op fields are an and-or select
   always_comb begin
-    pick_op = '0;
+    fau_issue_t line_op;
+    commit_lte = '0;
+    pick_op    = '0;
     for (int e = 0; e < NUM_LTE; e++) begin
-      if (pick[e]) begin
-        pick_op.entry    = head_entry[e];
-        pick_op.lte      = LTE_W'(e);
-        pick_op.loc      = lte_loc[e];
-        pick_op.wordpair = head_offset[e][5:4];
-        pick_op.region   = head_region[e];
-        pick_op.size     = head_size[e];
-        pick_op.offset   = head_offset[e];
-      end
+      line_op          = '0;
+      line_op.entry    = head_entry[e];
+      line_op.lte      = LTE_W'(e);
+      line_op.loc      = lte_loc[e];
+      line_op.wordpair = head_offset[e][5:4];
+      line_op.region   = head_region[e];
+      line_op.size     = head_size[e];
+      line_op.offset   = head_offset[e];
+      commit_lte       = commit_lte | (LTE_W'(e) & {LTE_W{pick[e]}});
+      pick_op          = pick_op | (line_op & {$bits(fau_issue_t) {pick[e]}});
     end
   end
 

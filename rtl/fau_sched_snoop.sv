@@ -11,6 +11,7 @@ module fau_sched_snoop
 
     input logic [NUM_LTE-1:0] lte_lookup,
     input logic [NUM_LTE-1:0] lte_ready,
+    input logic [NUM_LTE-1:0] lte_closing,
 
     output logic                   snoop_lookup_valid,
     output logic     [  LTE_W-1:0] snoop_lookup_lte,
@@ -108,11 +109,12 @@ module fau_sched_snoop
         if (agent_sched_snoop_valid) state_d = SN_ACT;
       end
 
-      // an entry still waiting for its own lookup result goes first
+      // an entry still waiting for its own lookup result goes first, and a
+      // closing entry is left to retire or release
       SN_ACT: begin
         if (hit_vec != '0) begin
           target_d = hit_lte;
-          if (!lte_lookup[hit_lte]) begin
+          if (!lte_lookup[hit_lte] && !lte_closing[hit_lte]) begin
             snoop_lookup_valid = 1'b1;
             snoop_lookup_lte   = hit_lte;
             state_d            = SN_RES;

@@ -34,6 +34,7 @@ module fau_sched_table
     input  logic [NUM_LTE-1:0] snoop_pin,
     output logic [NUM_LTE-1:0] lte_lookup,
     output logic [NUM_LTE-1:0] lte_ready,
+    output logic [NUM_LTE-1:0] lte_closing,
 
     // issue
     input  logic                                            commit,
@@ -95,7 +96,7 @@ module fau_sched_table
 
   localparam int unsigned RESERVED = NUM_LTE - 1;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     S_FREE,
     S_LOOKUP,
     S_WAIT_WAY,
@@ -103,7 +104,8 @@ module fau_sched_table
     S_READY,
     S_SNOOPED,
     S_RELEASE,
-    S_GONE
+    S_GONE,
+    S_RETIRE
   } lte_state_e;
 
   typedef struct packed {
@@ -146,6 +148,10 @@ module fau_sched_table
   fau_readown_t                                 readown_q;
   logic                                         compack_valid_q;
   fau_compack_t                                 compack_q;
+  logic                                         unpin_valid_q;
+  fau_loc_t                                     unpin_q;
+  logic                                         release_valid_q;
+  fau_lte_loc_t                                 release_q;
   logic                                         merge_lookup;
 
   logic         [    NUM_LTE-1:0]               free_vec;
@@ -166,6 +172,7 @@ module fau_sched_table
 
   logic                                         req_hit;
   logic                                         req_hit_reserved;
+  logic                                         req_hit_closing;
   logic         [      LTE_W-1:0]               hit_lte;
   logic                                         any_free;
   logic         [      LTE_W-1:0]               free_lte;
@@ -190,6 +197,9 @@ module fau_sched_table
   logic                                         retire;
   logic                                         snoop_unpin;
   logic         [      LTE_W-1:0]               retire_lte;
+  logic                                         unpin_load;
+  fau_loc_t                                     unpin_loc;
+  fau_loc_t                                     release_loc;
   logic                                         release_start;
   logic         [      LTE_W-1:0]               release_lte;
   logic                                         fold_start;
@@ -208,31 +218,43 @@ module fau_sched_table
     return idx;
   endfunction
 
+  function automatic fau_loc_t loc_select(logic [NUM_LTE-1:0] onehot, fau_loc_t [NUM_LTE-1:0] locs);
+    fau_loc_t loc;
+    loc = '0;
+    for (int e = 0; e < NUM_LTE; e++) loc |= locs[e] & {$bits(fau_loc_t) {onehot[e]}};
+    return loc;
+  endfunction
+
   // state vectors
   always_comb begin
     for (int e = 0; e < NUM_LTE; e++) begin
-      lte_valid[e]  = (state_q[e] != S_FREE);
+      lte_valid[e] = (state_q[e] != S_FREE);
       lte_lookup[e] = (state_q[e] == S_LOOKUP);
-      lte_ready[e]  = (state_q[e] == S_READY);
-      free_vec[e]   = (state_q[e] == S_FREE) && (e != RESERVED);
-      retry_vec[e]  = (state_q[e] == S_WAIT_WAY);
-      lte_loc[e]    = '{set: fau_set_of(line_q[e]), way: way_q[e]};
+      lte_ready[e] = (state_q[e] == S_READY);
+      lte_closing[e] = (state_q[e] == S_RETIRE)
+                       || (release_valid_q && (release_q.lte == LTE_W'(e)));
+      free_vec[e] = (state_q[e] == S_FREE) && (e != RESERVED);
+      retry_vec[e] = (state_q[e] == S_WAIT_WAY);
+      lte_loc[e] = '{set: fau_set_of(line_q[e]), way: way_q[e]};
     end
   end
 
   assign lte_line = line_q;
 
-  // ops of each entry in stage I or in the alu
+  // ops of each entry in stages I to X
+  // An op in W is left out because W never holds. It has gone by the time the
+  // registered release or unpin reaches the store.
   always_comb begin
     busy_vec = '0;
     if (i_valid && !i_issue.recheck) busy_vec[i_issue.lte] = 1'b1;
-    for (int s = 0; s < ALU_OCC_STAGES; s++) begin
+    for (int s = 0; s < ALU_OCC_STAGES - 1; s++) begin
       if (alu_occ[s].valid && !alu_occ[s].recheck) busy_vec[alu_occ[s].lte] = 1'b1;
     end
   end
 
   // action stage
   assign req_hit_reserved = req_match[RESERVED];
+  assign req_hit_closing = (req_match & lte_closing) != '0;
   assign req_hit = (req_match & ~(NUM_LTE'(1) << RESERVED)) != '0;
   assign hit_lte = first_index(req_match);
   assign any_free = (free_vec != '0);
@@ -241,7 +263,7 @@ module fau_sched_table
 
   // wait-way retries get every other cycle of the lookup port while pending
   assign port_for_action = !snoop_lookup_valid && !(retry_turn_q && (retry_vec != '0));
-  assign append = req_valid && req_hit && !req_hit_reserved;
+  assign append = req_valid && req_hit && !req_hit_reserved && !req_hit_closing;
   assign alloc = req_valid && !req_hit && !req_hit_reserved && any_free && port_for_action;
   assign action_fire = append || alloc;
   assign req_block = req_valid ? req_match : '0;
@@ -351,10 +373,34 @@ module fau_sched_table
   assign compack_load = (compack_vec != '0) && (!compack_valid_q || agent_sched_compack_ready);
   assign compack_lte = first_index(compack_vec);
 
-  assign sched_store_unpin_valid = snoop_unpin || (retire && pinned_q[retire_lte]);
-  assign sched_store_unpin = snoop_unpin ? lte_loc[RESERVED] : lte_loc[retire_lte];
-  assign sched_store_release_valid = release_start;
-  assign sched_store_release = '{lte: release_lte, loc: lte_loc[release_lte]};
+  assign unpin_load = snoop_unpin || (retire && pinned_q[retire_lte]);
+  assign unpin_loc = snoop_unpin ? lte_loc[RESERVED] : loc_select(
+      retire_vec & ~(retire_vec - 1'b1), lte_loc
+  );
+  assign release_loc = loc_select(release_vec & ~(release_vec - 1'b1), lte_loc);
+
+  // Release and unpin leave from flops to keep the drain decision out of the
+  // store's tag pipeline. The entry is closing for that cycle, so appends and
+  // snoop claims wait for it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpin_valid_q   <= 1'b0;
+      release_valid_q <= 1'b0;
+    end else begin
+      unpin_valid_q   <= unpin_load;
+      release_valid_q <= release_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unpin_load) unpin_q <= unpin_loc;
+    if (release_start) release_q <= '{lte: release_lte, loc: release_loc};
+  end
+
+  assign sched_store_unpin_valid = unpin_valid_q;
+  assign sched_store_unpin = unpin_q;
+  assign sched_store_release_valid = release_valid_q;
+  assign sched_store_release = release_q;
   assign sched_store_fold_valid = fold_start;
   assign sched_store_fold = lte_loc[fold_lte];
 
@@ -421,6 +467,8 @@ module fau_sched_table
         end else if (release_start && (release_lte == LTE_W'(e))) begin
           state_q[e] <= S_RELEASE;
         end else if (retire && (retire_lte == LTE_W'(e))) begin
+          state_q[e] <= S_RETIRE;
+        end else if (state_q[e] == S_RETIRE) begin
           state_q[e]  <= S_FREE;
           pinned_q[e] <= 1'b0;
         end else if (app_vec[e] && (state_q[e] == S_GONE)) begin

@@ -37,14 +37,15 @@ module fau_store_tags
     input logic                      snp_inval_valid,
     input fau_loc_t                  snp_inval_loc,
 
-    input  logic     alu_wr_valid,
-    input  fau_loc_t alu_wr_loc,
-    input  logic     watch_valid,
-    input  fau_loc_t watch_loc,
-    input  logic     unwatch_valid,
-    input  fau_loc_t unwatch_loc,
-    input  fau_loc_t watchq_loc,
-    output logic     watched,
+    input  logic                             alu_wr_valid,
+    input  fau_loc_t                         alu_wr_loc,
+    input  logic                             watch_valid,
+    input  fau_loc_t                         watch_loc,
+    input  logic                             unwatch_valid,
+    input  fau_loc_t                         unwatch_loc,
+    input  fau_loc_t                         watchq_loc,
+    output logic                             watched,
+    output logic     [NUM_SETS*NUM_WAYS-1:0] watched_map,
 
     input  fau_loc_t                  dirty_loc,
     output logic                      dirty,
@@ -332,7 +333,11 @@ module fau_store_tags
 
   // per-location state
   logic [LOC_W-1:0] pin_index;
-  assign pin_index = {set_v, pin_way_v};
+  logic [LOC_W-1:0] alu_wr_index;
+  logic [LOC_W-1:0] merge_index;
+  assign pin_index    = {set_v, pin_way_v};
+  assign alu_wr_index = loc_index(alu_wr_loc);
+  assign merge_index  = loc_index(merge_loc);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -358,7 +363,12 @@ module fau_store_tags
           dirty_q[i]    <= 1'b0;
           evicting_q[i] <= 1'b0;
         end else begin
-          if (alu_wr_valid && loc_index(alu_wr_loc) == LOC_W'(i)) dirty_q[i] <= 1'b1;
+          // A merged add changes the line as well. Fold writes need no term of
+          // their own because the slot they fold was merged into this location.
+          if ((alu_wr_valid && alu_wr_index == LOC_W'(i))
+              || (merge_ok && merge_index == LOC_W'(i))) begin
+            dirty_q[i] <= 1'b1;
+          end
           if ((victim_valid && pin_index == LOC_W'(i)) || (release_valid && loc_index(
                   release_req.loc
               ) == LOC_W'(i))) begin
@@ -382,7 +392,8 @@ module fau_store_tags
   end
 
   assign watched = watched_q[loc_index(watchq_loc)];
-  assign dirty   = dirty_q[loc_index(dirty_loc)];
+  assign watched_map = watched_q;
+  assign dirty = dirty_q[loc_index(dirty_loc)];
   for (genvar p = 0; p < PEND_PORTS; p++) begin : g_pend
     assign pend[p] = pend_q[loc_index(pend_loc[p])];
   end

@@ -2,7 +2,8 @@ module fau_sched_chk
   import fau_pkg::*;
 #(
     parameter int unsigned RSP_DEPTH = 4,
-    parameter int unsigned RSP_CNT_W = $clog2(RSP_DEPTH + 1)
+    parameter int unsigned RSP_CNT_W = $clog2(RSP_DEPTH + 1),
+    parameter int unsigned SLOTS_W   = $clog2(ALU_RSP_SLOTS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,10 +48,77 @@ module fau_sched_chk
     input logic                            merge_valid,
     input logic                            merge_room,
     input logic                            merge_lookup_sent,
-    input logic            [RSP_CNT_W-1:0] rsp_count
+    input logic            [RSP_CNT_W-1:0] rsp_count,
+
+    input fau_alu_occ_t [ALU_OCC_STAGES-1:0]            alu_occ,
+    input logic                                         sched_store_release_valid,
+    input fau_lte_loc_t                                 sched_store_release,
+    input logic                                         sched_store_unpin_valid,
+    input fau_loc_t                                     sched_store_unpin,
+    input logic         [       NUM_LTE-1:0]            lte_closing,
+    input logic         [       NUM_LTE-1:0]            lte_pinned,
+    input logic         [   NUM_REGIONS-1:0][ENTRY_W:0] region_count,
+    input logic                                         region_take,
+    input logic         [      REGION_W-1:0]            region_take_index,
+    input logic                                         alu_done_valid,
+    input logic         [      REGION_W-1:0]            alu_done_region,
+    input logic         [      REGION_W-1:0]            merge_region,
+    input logic         [       SLOTS_W-1:0]            issue_slots,
+    input logic         [               1:0]            merge_flight,
+    input logic                                         merge_result,
+    input logic                                         alloc_valid,
+    input logic         [         LTE_W-1:0]            alloc_lte,
+    input logic                                         res_own,
+    input logic         [         LTE_W-1:0]            res_lte,
+    input logic                                         retry_fire,
+    input logic         [         LTE_W-1:0]            retry_lte,
+    input logic                                         filled_valid,
+    input logic         [         LTE_W-1:0]            filled_lte,
+    input logic                                         snoop_stop_valid,
+    input logic         [         LTE_W-1:0]            snoop_stop_lte,
+    input logic                                         snoop_end_valid,
+    input logic                                         snoop_end_hit,
+    input logic         [         LTE_W-1:0]            snoop_end_lte,
+    input logic                                         release_done_valid,
+    input logic         [         LTE_W-1:0]            release_done_lte,
+    input logic                                         release_start,
+    input logic         [         LTE_W-1:0]            release_lte,
+    input logic                                         retire,
+    input logic         [         LTE_W-1:0]            retire_lte
 );
 
   localparam int unsigned RESERVED = NUM_LTE - 1;
+
+  logic [NUM_LTE-1:0][3:0] state_events;
+  logic [NUM_LTE-1:0] release_busy;
+  logic snoop_answered_q;
+
+  // events that move an entry between states
+  always_comb begin
+    for (int e = 0; e < NUM_LTE; e++) begin
+      state_events[e] = 4'(alloc_valid && (alloc_lte == LTE_W'(e)))
+          + 4'(res_own && (res_lte == LTE_W'(e)))
+          + 4'(retry_fire && (retry_lte == LTE_W'(e)))
+          + 4'(filled_valid && (filled_lte == LTE_W'(e)))
+          + 4'(snoop_stop_valid && (snoop_stop_lte == LTE_W'(e)))
+          + 4'(snoop_end_valid && (snoop_end_lte == LTE_W'(e))
+               && (snoop_end_hit || (e == RESERVED)))
+          + 4'(release_done_valid && (release_done_lte == LTE_W'(e)))
+          + 4'(release_start && (release_lte == LTE_W'(e)))
+          + 4'(retire && (retire_lte == LTE_W'(e)));
+    end
+  end
+
+  // ops of each entry in stage I or in the alu
+  always_comb begin
+    release_busy = '0;
+    if (sched_alu_issue_valid && !sched_alu_issue.recheck) begin
+      release_busy[sched_alu_issue.lte] = 1'b1;
+    end
+    for (int s = 0; s < ALU_OCC_STAGES; s++) begin
+      if (alu_occ[s].valid && !alu_occ[s].recheck) release_busy[alu_occ[s].lte] = 1'b1;
+    end
+  end
 
   // handshakes hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -102,12 +170,23 @@ module fau_sched_chk
     sched_store_lookup_valid && (sched_store_lookup.kind != LK_SNOOP)
     |-> sched_store_lookup.lte != LTE_W'(RESERVED));
 
-  // issue only from ready lines
+  // issue only from ready lines, which hold a pinned way
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> lte_ready[commit_lte]);
+  for (genvar e = 0; e < NUM_LTE; e++) begin : g_entry
+    assert property (@(posedge clk) disable iff (!rst_n) lte_ready[e] |-> lte_pinned[e]);
+    assert property (@(posedge clk) disable iff (!rst_n) state_events[e] <= 4'd1);
+  end
+
+  // a closing entry takes no request, and a release finds its line drained
   assert property (@(posedge clk) disable iff (!rst_n)
-    sched_ingress_free_valid |-> sched_alu_issue_valid && !alu_sched_stall);
+    req_valid && ((req_match & lte_closing) != '0) |-> !action_fire);
   assert property (@(posedge clk) disable iff (!rst_n)
-    sched_ingress_rd_valid |-> sched_alu_issue_valid && !sched_alu_issue.recheck);
+    sched_store_release_valid |-> !release_busy[sched_store_release.lte]);
+  for (genvar s = 0; s < ALU_OCC_STAGES; s++) begin : g_unpin
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_store_unpin_valid && alu_occ[s].valid && !alu_occ[s].recheck
+      |-> alu_occ[s].loc != sched_store_unpin);
+  end
 
   // an activation result finds its entry in lookup
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -117,18 +196,40 @@ module fau_sched_chk
     store_sched_lookup_res_valid && store_sched_lookup_res.merged
     |-> store_sched_lookup_res.kind == LK_MERGE);
 
-  // snoop answers
-  assert property (@(posedge clk) disable iff (!rst_n) sched_agent_snoop_res_valid |-> !snoop_idle);
+  // one snoop answer per snoop taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snoop_answered_q <= 1'b0;
+    else if (agent_sched_snoop_valid && sched_agent_snoop_ready) snoop_answered_q <= 1'b0;
+    else if (sched_agent_snoop_res_valid) snoop_answered_q <= 1'b1;
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-    sched_agent_snoop_res_valid && (sched_agent_snoop_res == SNP_HIT) |-> sched_store_snoop_valid);
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sched_store_snoop_valid |-> sched_agent_snoop_res_valid && (sched_agent_snoop_res == SNP_HIT));
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sched_agent_snoop_res_valid |=> !sched_agent_snoop_res_valid);
+    sched_agent_snoop_res_valid |-> !snoop_answered_q && !snoop_idle);
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_idle && !$past(
+      snoop_idle
+  ) |-> snoop_answered_q);
+
+  // counter bounds
+  // A request buffer entry is freed when its op leaves stage I, so a region
+  // can count its ops in R, D, X and W on top of a full buffer.
+  for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_region
+    assert property (@(posedge clk) disable iff (!rst_n)
+      region_count[r] <= (ENTRY_W + 1)'(NUM_ENTRIES + ALU_OCC_STAGES));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      region_count[r] == '0 && !(region_take && region_take_index == REGION_W'(r))
+      |-> !(alu_done_valid && alu_done_region == REGION_W'(r))
+          && !(merge_valid && merge_region == REGION_W'(r)));
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) issue_slots <= SLOTS_W'(ALU_RSP_SLOTS));
 
   // merge completions always find room
-  assert property (@(posedge clk) disable iff (!rst_n) merge_lookup_sent |-> merge_room);
-  assert property (@(posedge clk) disable iff (!rst_n) merge_valid |-> rsp_count < RSP_CNT_W'(RSP_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(rsp_count) + 32'(merge_flight) <= RSP_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) merge_flight == 2'd0 |-> !merge_result);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_flight == 2'd3 && merge_lookup_sent |-> merge_result);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_valid |-> rsp_count < RSP_CNT_W'(RSP_DEPTH));
 
 endmodule
 
@@ -177,5 +278,40 @@ bind fau_sched fau_sched_chk #(
     .merge_valid(merge_valid),
     .merge_room(merge_room),
     .merge_lookup_sent(sched_store_lookup_valid && (sched_store_lookup.kind == LK_MERGE)),
-    .rsp_count(rsp_count)
+    .rsp_count(rsp_count),
+    .alu_occ(alu_occ),
+    .sched_store_release_valid(sched_store_release_valid),
+    .sched_store_release(sched_store_release),
+    .sched_store_unpin_valid(sched_store_unpin_valid),
+    .sched_store_unpin(sched_store_unpin),
+    .lte_closing(lte_closing),
+    .lte_pinned(u_table.pinned_q),
+    .region_count(region_count_q),
+    .region_take(disp_take),
+    .region_take_index(ingress_sched_disp.region),
+    .alu_done_valid(alu_sched_done_valid),
+    .alu_done_region(alu_sched_done_region),
+    .merge_region(merge_region),
+    .issue_slots(u_issue.slots_q),
+    .merge_flight(merge_flight),
+    .merge_result(u_table.res_own && (store_sched_lookup_res.kind == LK_MERGE)),
+    .alloc_valid(alloc_valid),
+    .alloc_lte(alloc_lte),
+    .res_own(u_table.res_own),
+    .res_lte(u_table.res_lte),
+    .retry_fire(u_table.retry_fire),
+    .retry_lte(u_table.retry_lte),
+    .filled_valid(store_sched_filled_valid),
+    .filled_lte(store_sched_filled_lte),
+    .snoop_stop_valid(snoop_stop_valid),
+    .snoop_stop_lte(snoop_stop_lte),
+    .snoop_end_valid(snoop_end_valid),
+    .snoop_end_hit(snoop_end_hit),
+    .snoop_end_lte(snoop_end_lte),
+    .release_done_valid(store_sched_release_done_valid),
+    .release_done_lte(store_sched_release_done_lte),
+    .release_start(u_table.release_start),
+    .release_lte(u_table.release_lte),
+    .retire(u_table.retire),
+    .retire_lte(u_table.retire_lte)
 );

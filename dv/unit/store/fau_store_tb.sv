@@ -49,6 +49,8 @@ module fau_store_tb;
     logic [511:0]      data;
     bit                dirty;
     bit                loss_seen;
+    bit                watched_any;
+    bit                watched_all;
     int unsigned       cycle;
   } outbound_t;
 
@@ -117,6 +119,7 @@ module fau_store_tb;
   logic                                 agent_store_snp_ready;
   logic                                 store_sync_loss_valid;
   fau_loc_t                             store_sync_loss;
+  logic                                 sync_store_loss_ready;
   logic                                 sync_store_unwatch_valid;
   fau_loc_t                             sync_store_unwatch;
 
@@ -164,6 +167,7 @@ module fau_store_tb;
       .agent_store_snp_ready         (agent_store_snp_ready),
       .store_sync_loss_valid         (store_sync_loss_valid),
       .store_sync_loss               (store_sync_loss),
+      .sync_store_loss_ready         (sync_store_loss_ready),
       .sync_store_unwatch_valid      (sync_store_unwatch_valid),
       .sync_store_unwatch            (sync_store_unwatch)
   );
@@ -195,19 +199,21 @@ module fau_store_tb;
   endfunction
 
   // reference model: home memory, resident lines and their state
-  logic        [       511:0] home_mem    [logic      [LINE_W-1:0]];
-  bit                         home_held   [logic      [LINE_W-1:0]];
-  loc_state_t                 model       [NUM_LOCS];
-  logic        [       511:0] model_data  [NUM_LOCS];
-  loc_state_t                 snap        [    HIST]                [NUM_LOCS];
-  bit          [NUM_LOCS-1:0] held_snap   [    HIST];
-  entry_t                     entries     [ NUM_LTE];
-  outbound_t                  wb_expect   [       $];
-  outbound_t                  snp_expect  [       $];
-  int unsigned                lookup_cycle[       $];
-  fau_lookup_e                lookup_kind [       $];
-  int unsigned                lookup_lte  [       $];
-  logic        [       511:0] fill_data   [ NUM_LTE];
+  logic        [       511:0] home_mem         [logic      [LINE_W-1:0]];
+  bit                         home_held        [logic      [LINE_W-1:0]];
+  loc_state_t                 model            [NUM_LOCS];
+  logic        [       511:0] model_data       [NUM_LOCS];
+  loc_state_t                 snap             [    HIST]                [NUM_LOCS];
+  bit          [NUM_LOCS-1:0] held_snap        [    HIST];
+  entry_t                     entries          [ NUM_LTE];
+  outbound_t                  wb_expect        [       $];
+  bit                         loss_wait = 1'b0;
+  fau_loc_t                   loss_wait_loc;
+  outbound_t                  snp_expect       [       $];
+  int unsigned                lookup_cycle     [       $];
+  fau_lookup_e                lookup_kind      [       $];
+  int unsigned                lookup_lte       [       $];
+  logic        [       511:0] fill_data        [ NUM_LTE];
 
   function automatic logic [511:0] random_line();
     logic [511:0] data;
@@ -383,7 +389,7 @@ module fau_store_tb;
             "fill of entry %0d in state %0d", e, entries[e].state));
       i = loc_index(entries[e].loc);
       foreach (wb_expect[k]) begin
-        check(!(wb_expect[k].loc == i && !wb_expect[k].loss_seen),
+        check(!(wb_expect[k].loc == i && !wb_expect[k].loss_seen && wb_expect[k].watched_all),
               "install decided victim read-out");
       end
       model[i].valid   = 1'b1;
@@ -411,6 +417,8 @@ module fau_store_tb;
           data: model_data[i],
           dirty: model[i].dirty,
           loss_seen: 1'b0,
+          watched_any: model[i].watched,
+          watched_all: model[i].watched,
           cycle: cycle
       };
       wb_expect.push_back(ob);
@@ -418,25 +426,34 @@ module fau_store_tb;
       snap[current][i].evict = 1'b1;
     end
 
-    // losses come with every read-out
-    if (store_sync_loss_valid) begin
+    // a loss is held until taken
+    if (loss_wait) begin
+      check(store_sync_loss_valid && store_sync_loss == loss_wait_loc, "loss withdrawn or changed");
+    end
+    loss_wait     = store_sync_loss_valid && !sync_store_loss_ready;
+    loss_wait_loc = store_sync_loss;
+
+    // losses come with read-outs of watched lines
+    if (store_sync_loss_valid && sync_store_loss_ready) begin
       int unsigned i;
       bit found;
       i = loc_index(store_sync_loss);
       found = 1'b0;
       foreach (snp_expect[k]) begin
-        if (!found && snp_expect[k].loc == i && !snp_expect[k].loss_seen) begin
+        if (!found && snp_expect[k].loc == i && !snp_expect[k].loss_seen &&
+            snp_expect[k].watched_any) begin
           snp_expect[k].loss_seen = 1'b1;
           found = 1'b1;
         end
       end
       foreach (wb_expect[k]) begin
-        if (!found && wb_expect[k].loc == i && !wb_expect[k].loss_seen) begin
+        if (!found && wb_expect[k].loc == i && !wb_expect[k].loss_seen &&
+            wb_expect[k].watched_any) begin
           wb_expect[k].loss_seen = 1'b1;
           found = 1'b1;
         end
       end
-      check(found, "loss without a departing line");
+      check(found, "loss without a departing watched line");
     end
 
     // write-backs
@@ -450,7 +467,7 @@ module fau_store_tb;
         check(store_agent_wb.data == ob.data[int'(store_agent_wb.beat)*BEAT_W+:BEAT_W],
               "write-back data");
         if (!store_agent_wb.beat) begin
-          check(ob.loss_seen, "write-back decided loss");
+          check(ob.loss_seen || !ob.watched_all, "write-back decided loss");
           if (model[ob.loc].evict && model[ob.loc].line == ob.line) begin
             model[ob.loc].valid   = 1'b0;
             model[ob.loc].evict   = 1'b0;
@@ -484,7 +501,7 @@ module fau_store_tb;
       if (snp_expect.size() != 0) begin
         outbound_t ob;
         ob = snp_expect[0];
-        check(ob.loss_seen, "snoop data decided loss");
+        check(ob.loss_seen || !ob.watched_all, "snoop data decided loss");
         check(store_agent_snp.data == ob.data[int'(store_agent_snp.beat)*BEAT_W+:BEAT_W],
               "snoop data");
         if (store_agent_snp.beat) begin
@@ -549,8 +566,20 @@ module fau_store_tb;
       model[i].dirty = 1'b1;
       model_data[i][int'(alu_store_wr.addr.bank[2:1])*ROW_W+:ROW_W] = alu_store_wr.data;
     end
-    if (sync_store_unwatch_valid) model[loc_index(sync_store_unwatch)].watched = 1'b0;
-    if (alu_store_watch_valid) model[loc_index(alu_store_watch)].watched = 1'b1;
+    if (sync_store_unwatch_valid) begin
+      model[loc_index(sync_store_unwatch)].watched = 1'b0;
+      foreach (wb_expect[k])
+      if (wb_expect[k].loc == loc_index(sync_store_unwatch)) wb_expect[k].watched_all = 1'b0;
+      foreach (snp_expect[k])
+      if (snp_expect[k].loc == loc_index(sync_store_unwatch)) snp_expect[k].watched_all = 1'b0;
+    end
+    if (alu_store_watch_valid) begin
+      model[loc_index(alu_store_watch)].watched = 1'b1;
+      foreach (wb_expect[k])
+      if (wb_expect[k].loc == loc_index(alu_store_watch)) wb_expect[k].watched_any = 1'b1;
+      foreach (snp_expect[k])
+      if (snp_expect[k].loc == loc_index(alu_store_watch)) snp_expect[k].watched_any = 1'b1;
+    end
 
     if (store_agent_fill_ready && agent_store_fill_valid) begin
       if (agent_store_fill.beat) begin
@@ -624,6 +653,7 @@ module fau_store_tb;
         model_data[i][int'(entries[lte].offset[5:3])*64+:64] += entries[lte].addend;
       end
       model_partial[i]   = 1'b1;
+      model[i].dirty     = 1'b1;
       entries[lte].state = E_FREE;
       merges++;
       return;
@@ -668,6 +698,8 @@ module fau_store_tb;
             data: model_data[i],
             dirty: model[i].dirty,
             loss_seen: 1'b0,
+            watched_any: model[i].watched,
+            watched_all: model[i].watched,
             cycle: cycle - 1
         };
         // a release in the deciding cycle queues behind the victim
@@ -856,6 +888,8 @@ module fau_store_tb;
               data: model_data[i],
               dirty: model[i].dirty,
               loss_seen: 1'b0,
+              watched_any: model[i].watched,
+              watched_all: model[i].watched,
               cycle: cycle
           };
           snp_expect.push_back(ob);
@@ -978,6 +1012,7 @@ module fau_store_tb;
     // the home stalls its write-back channel now and then
     agent_store_wb_ready  = ($urandom_range(0, 3) != 0) && (cycle % 2000 >= 300);
     agent_store_snp_ready = ($urandom_range(0, 2) != 0);
+    sync_store_loss_ready = ($urandom_range(0, 3) != 0);
 
     // one fold at a time, for waiting entries or for any location
     if (!fold_out && fold_queue.size() != 0) begin
@@ -1103,6 +1138,7 @@ module fau_store_tb;
     agent_store_fill       = '0;
     agent_store_wb_ready   = 1'b0;
     agent_store_snp_ready  = 1'b0;
+    sync_store_loss_ready  = 1'b0;
     alu_occ                = '0;
     alu_store_watchq_loc   = '0;
     reset_model();
