@@ -144,9 +144,16 @@ the store's two data beats.
 Synchronization unit
 ~~~~~~~~~~~~~~~~~~~~
 
-Events enter a 16-deep queue that takes two per cycle and raises the
-scheduler throttle at six. The payload RAM port serves, in this order,
-answers, events, barrier arrivals and recheck reads. The time-out sweep reads
+ALU events enter a 16-deep queue that takes one per cycle. It raises the
+scheduler throttle at ten entries, because up to six more events can still
+arrive (one op in each of stages I to W and one issued in the cycle the
+throttle is seen). Barrier arrivals are registered, decided against their
+context in the next cycle and applied to the wait table in the cycle after.
+The applying stage has the payload RAM port and a response lane reserved, and
+the port then serves answers, events and recheck reads in this order. A
+barrier reset is delayed by one cycle so that it keeps its order against the
+arrivals. The entry, recheck and answer pickers search from registered state
+only and never offer their last pick again in the next cycle. The time-out sweep reads
 one deadline per cycle. A park writes its deadline at most once every three
 cycles, so that a full sweep takes at most 384 cycles and a time-out is
 answered within its 512-cycle window.
@@ -332,6 +339,19 @@ ALU events (park, write to a watched line, recheck result) arrive on
 ``alu_sync_evt`` in stage W order. Losses arrive on ``store_sync_loss``. A
 recheck request enters the scheduler on ``sync_sched_recheck``.
 ``sync_sched_throttle`` stops issue while the event queue is nearly full.
+
+The store reports a loss only for a line whose watched bit is set when its
+read-out is summed, and it holds the read-out's completion until
+``sync_store_loss_ready`` takes the loss. The synchronization unit applies a
+loss to the wait table in the next cycle and marks the parks of that location
+still in the event queue, which are entered already answered RECHECK. Losses
+never enter the event queue, because its head can wait for a response lane and
+so for response credits. The ready is therefore low only in reset, and neither
+a snoop answer nor a write-back ever depends on response credits.
+
+A WAITNE answered RETRY runs the same unwatch check as a freed waiter.
+An arrival with a disagreeing count is logged on ``sync_regs_log`` as
+well as answered ERR_BARRIER.
 ``sync_store_unwatch`` clears a watched bit when the last waiter of a line is
 gone and no park for the line is pending.
 

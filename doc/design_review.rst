@@ -5,8 +5,9 @@ The microarchitecture was reviewed before design by working concrete cases
 through it. Each finding below has the case that fails without its fix, the
 fix now in the design and the test or run that covers it. Findings DR-1 to
 DR-12 come from the review of the plan, SR-1 to SR-6 from a second review,
-and HOME-1 and PIPE-1 to PIPE-4 from the protocol models (see Protocol
-models). Top-level tests are those of ``dv/tests/cases/top.list``, and
+HOME-1 and PIPE-1 to PIPE-4 from the protocol models (see Protocol
+models), and REV-1 to REV-8 from a review of the RTL and its measured
+results. Top-level tests are those of ``dv/tests/cases/top.list``, and
 ``make model`` runs both protocol models.
 
 .. list-table::
@@ -225,3 +226,61 @@ models). Top-level tests are those of ``dv/tests/cases/top.list``, and
        home keeps its own copy and the add is lost.
      - The merge and the fold set the dirty bit of the way.
      - clean_merge_evict, clean_merge_fold, clean_merge_snoop
+   * - REV-2
+     - critical
+     - Responses are blocked (no response credits, or a long barrier release)
+       while lines leave the store one per cycle. Every line that left sent a
+       loss event into the 16-entry event queue, which overflowed and
+       overwrote a recheck result, so its waiter was never answered.
+     - Only a line whose watched bit is set sends a loss. Losses bypass the
+       event queue and are applied to the wait table directly, and parks of
+       that line still queued are answered RECHECK. The store holds a
+       read-out's completion until its loss is taken.
+     - dv/unit/sync (blocked responses with a stream of losses),
+       dv/unit/store, waitne_evict, waitne_snoop
+   * - REV-3
+     - major
+     - A WAITNE answered RETRY because the wait table is full leaves its line
+       watched for good, so every write to it raises an event and it never
+       takes a merge again.
+     - RETRY runs the same unwatch check as a freed waiter.
+     - dv/unit/sync. The lasting watched bit cannot be seen at the ports, so
+       wait_table_full reaches the path without checking it.
+   * - REV-4
+     - minor
+     - A barrier arrival whose count disagrees with the open generation is
+       answered ERR_BARRIER but not logged.
+     - The synchronization unit has its own error log port, and the log takes
+       three entries per cycle.
+     - dv/unit/sync (every ERR_BARRIER is logged before its response)
+   * - REV-5
+     - minor
+     - ``fau_ready`` rose 19 cycles after ``rst_n`` was released, three more
+       than the documented 16.
+     - It now rises exactly 18 cycles after the release, two in the reset
+       synchronizer and 16 more, and the specification says so.
+     - reset_mid_traffic and rand_init check the first credit in the cycle
+       ``fau_ready`` rises. The 18-cycle figure itself is not checked by a
+       committed test.
+   * - REV-6
+     - minor
+     - A barrier count of 257 to 511 was accepted, and such a barrier could
+       never complete.
+     - Ingress answers ERR_BARRIER for a count of 0 or above 256.
+     - every_error_status
+   * - REV-7
+     - major
+     - The scheduler's retire and release decision and the store's pin and
+       evicting update formed one path of about 2.8 ns across the two units
+       before placement.
+     - The scheduler registers its retire and release decisions.
+     - make synth
+   * - REV-8
+     - major
+     - With random misses, fills waited in the landing buffer for their
+       victims' read-out and the random-miss rate was 0.187 operations per
+       cycle against 0.45. A two-line write-back buffer cannot keep up with
+       victims that rank last in bank arbitration.
+     - Fill beats are written into the banks as they arrive, two victim reads
+       overlap, and the write-back buffer holds four lines (three gave 0.443).
+     - perf_random_lines

@@ -311,8 +311,12 @@ Offset        Register                Access  Reset     Fields
 ============  ======================  ======  ========  ==========================================
 
 Region registers hold the shadow copy and read back what was written.
-Unused bits read as zero. The error log keeps the eight oldest entries. An
-entry that finds it full is counted in the lost count and dropped.
+Unused bits read as zero. The error log keeps the eight oldest entries in the
+order in which the failures were found. Every failed request is logged,
+including a barrier arrival answered ERR_BARRIER for a count that disagrees
+with the open generation (size 0 and address 0). An entry that finds the log
+full is counted in the lost count and dropped. A pop in the same cycle makes
+room for it first.
 
 Reset
 -----

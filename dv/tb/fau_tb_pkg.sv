@@ -2695,6 +2695,8 @@ package fau_tb_pkg;
       wanted.push_back(ST_ERR_ALIGN);
       checks.push_back(env.make(3, OP_BARRIER, SZ_D, 0, 0, 0, 0, barrier_aux(20, 0)));
       wanted.push_back(ST_ERR_BARRIER);
+      checks.push_back(env.make(3, OP_BARRIER, SZ_D, 0, 0, 0, 0, barrier_aux(21, 300)));
+      wanted.push_back(ST_ERR_BARRIER);
       foreach (checks[i]) begin
         send_wait(checks[i]);
         seen[checks[i].rsp_status] = 1;
