@@ -233,7 +233,11 @@ scheduler sends ``sched_store_fold`` and waits for ``store_sched_fold_done``.
 
 The scheduler clears a pin with ``sched_store_unpin`` when a line table entry
 retires. An entry retires only when its queue is empty, its CompAck has been
-accepted and no op of the line is in an ALU stage.
+accepted and no op of the line is in stage I, R, D or X. An op in W is not
+waited for, because W never holds and its row write is done before the store
+sees the registered unpin or release. The retire and release decisions are
+registered in the scheduler, so a retiring entry spends one cycle in a closing
+state in which it takes no request and no snoop claims it.
 
 Fills
 ~~~~~
