@@ -77,6 +77,29 @@ model:
 mutants:
 	dv/mutants/run.sh $(BUILD)/mutants
 
+# coverage builds run one at a time with at most COV_JOBS threads each
+COV        := $(BUILD)/cov
+COV_JOBS   ?= 3
+COV_VFLAGS := $(filter-out -j $(JOBS),$(VFLAGS)) -j $(COV_JOBS) --coverage-line dv/coverage.vlt
+
+.PHONY: coverage
+.NOTPARALLEL: coverage
+
+$(COV)/tb/Vfau_tb: $(RTL_FILES) $(CHK_FILES) $(TB_FILES) dv/coverage.vlt
+	mkdir -p $(COV)/tb
+	$(VERILATOR) --binary $(COV_VFLAGS) --top-module fau_tb --Mdir $(COV)/tb -o Vfau_tb \
+	  -f rtl/fau.f -f dv/tb/tb.f $(CHK_FILES) > $(COV)/tb/build.log 2>&1 \
+	  || { tail -40 $(COV)/tb/build.log; exit 1; }
+
+$(COV)/unit/%/Vunit: $(RTL_FILES) $(CHK_FILES) $(wildcard dv/unit/*/*) dv/coverage.vlt
+	mkdir -p $(COV)/unit/$*
+	$(VERILATOR) --binary $(COV_VFLAGS) --top-module $(UNIT_TOP_$*) -Idv/unit/$* --Mdir $(COV)/unit/$* \
+	  -o Vunit -f dv/unit/$*/$*.f > $(COV)/unit/$*/build.log 2>&1 \
+	  || { tail -40 $(COV)/unit/$*/build.log; exit 1; }
+
+coverage: $(COV)/tb/Vfau_tb $(foreach u,$(UNITS),$(COV)/unit/$(u)/Vunit)
+	dv/coverage.sh $(COV) $(UNITS)
+
 FLOW_MAKE = TMPDIR=/tmp $(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=. NUM_CORES=$(SYNTH_CORES)
 SYNTH_CORES ?= 4

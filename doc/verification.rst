@@ -125,8 +125,104 @@ waived     1 (M26, an allocation clear of a bit that is already clear)
 survived   0
 =========  ==================================================================
 
+Coverage
+--------
+
+``make coverage`` builds the top-level and unit testbenches again in
+``build/cov`` with Verilator line coverage (``--coverage-line``), runs every
+line of ``dv/tests/cases/*.list`` with each run writing its own coverage file,
+and merges the files with ``verilator_coverage``. Line points are statement
+blocks, and branch points are the arms of every ``if``, ``case`` and
+conditional operator. Only ``rtl/*.sv`` is counted, because
+``dv/coverage.vlt`` turns coverage off in the testbenches and in the checker
+modules of ``rtl/chk``. The instance path is removed before the final merge,
+so a point counts once whether a unit testbench or the top level reached it.
+A module built with different parameter values (``fau_fifo``) still has one
+set of points per set of values. A point is covered when it was reached at
+least once. The target fails if a tool is missing, a run fails or leaves no
+coverage file, a figure cannot be read, or the overall line or branch figure
+is under 90%. Annotated sources are written to ``build/cov/report/annotated``,
+where each uncovered point is marked ``%000000``.
+
+The following point is excluded in ``dv/coverage.vlt``. The exclusion is
+placed by line number, so it must be checked whenever the file changes.
+
+==================  ====  ==================================================
+File                Line  Reason
+==================  ====  ==================================================
+``fau_sync.sv``     626   default arm of the response case, unreachable
+                          because the two-bit answer code has an arm for
+                          every value
+==================  ====  ==================================================
+
+All 89 runs of the lists passed, and the following figures were measured.
+Files without coverage points (``fau_pkg.sv``, ``fau_top.sv``) are omitted.
+
+=========================  ========  =========  =========  =========
+File                       Lines     Covered    Branches   Covered
+=========================  ========  =========  =========  =========
+``fau_agent.sv``           100.0%    27/27      94.6%      53/56
+``fau_agent_queue.sv``     100.0%    6/6        100.0%     36/36
+``fau_alu.sv``             100.0%    11/11      100.0%     48/48
+``fau_alu_adder.sv``       -         0/0        100.0%     2/2
+``fau_alu_exec.sv``        -         0/0        100.0%     24/24
+``fau_egress.sv``          100.0%    6/6        100.0%     12/12
+``fau_fifo.sv``            100.0%    18/18      100.0%     84/84
+``fau_ingress.sv``         97.9%     46/47      100.0%     58/58
+``fau_ram_1p.sv``          100.0%    2/2        100.0%     8/8
+``fau_ram_1r1w.sv``        100.0%    5/5        100.0%     20/20
+``fau_ready_ctrl.sv``      100.0%    4/4        100.0%     4/4
+``fau_regs.sv``            93.2%     41/44      98.0%      49/50
+``fau_reset_sync.sv``      100.0%    1/1        100.0%     2/2
+``fau_rr_arb.sv``          100.0%    4/4        100.0%     8/8
+``fau_sched.sv``           100.0%    4/4        100.0%     2/2
+``fau_sched_cam.sv``       100.0%    7/7        100.0%     10/10
+``fau_sched_issue.sv``     100.0%    9/9        100.0%     14/14
+``fau_sched_snoop.sv``     100.0%    19/19      100.0%     24/24
+``fau_sched_table.sv``     100.0%    52/52      100.0%     92/92
+``fau_store.sv``           100.0%    2/2        100.0%     4/4
+``fau_store_banks.sv``     100.0%    12/12      100.0%     8/8
+``fau_store_fill.sv``      100.0%    11/11      100.0%     18/18
+``fau_store_fold_add.sv``  100.0%    2/2        100.0%     2/2
+``fau_store_out.sv``       100.0%    36/36      100.0%     84/84
+``fau_store_partial.sv``   100.0%    38/38      97.1%      66/68
+``fau_store_tags.sv``      100.0%    27/27      100.0%     58/58
+``fau_sync.sv``            100.0%    38/38      100.0%     78/78
+``fau_sync_barrier.sv``    100.0%    5/5        100.0%     10/10
+``fau_sync_evq.sv``        100.0%    8/8        100.0%     14/14
+``fau_sync_pick.sv``       100.0%    14/14      95.8%      23/24
+``fau_sync_sweep.sv``      100.0%    1/1        100.0%     6/6
+overall                    99.1%     456/460    99.2%      921/928
+=========================  ========  =========  =========  =========
+
+The points that no test reaches are listed below. They are not excluded.
+The one in ``fau_sync_pick.sv`` cannot be reached in the two instances built
+without ``STICKY``, but excluding its line would also remove the points of the
+sticky instance, which are covered.
+
+==========================  ====  =============================================
+File                        Line  Point not reached
+==========================  ====  =============================================
+``fau_agent.sv``            263   error log of a dropped fill, which the home
+                                  model never sends
+``fau_ingress.sv``          451   error log of a flit without a credit, which
+                                  the fabric model never sends
+``fau_regs.sv``             143,  default arms for an unused offset in a
+                            175,  region's register block, which no test
+                            237   accesses
+``fau_regs.sv``             329   saturation of the lost-entry count
+``fau_store_partial.sv``    273,  cancel of a fold in progress
+                            338
+``fau_sync_pick.sv``        57    a pick kept on its entry (``keep``)
+==========================  ====  =============================================
+
+The target is not yet part of CI. It does not collect cover points
+(``--coverage-user``), because the top-level testbench has no cover groups.
+The scheduler testbench checks its own corner events (see Tests), and the
+store checker's cover property ``c_fill_full`` is not collected.
+
 Not yet run
 -----------
 
-Line and branch coverage, the SymbiYosys proofs, the gate-level run from an
-unknown state and the layout flow have not been run on this design.
+The SymbiYosys proofs, the gate-level run from an unknown state and the layout
+flow have not been run on this design.

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # usage: run_tests.sh <simulator> <test list> [log folder] [seconds per test]
+# with COVERAGE set, each run writes its coverage file beside its log
 set -u
 
 sim=${1:?simulator binary}
@@ -14,6 +15,7 @@ failed=0
 while read -r name seed extra; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   log="$logs/${name}_${seed}.log"
+  [[ -z "${COVERAGE:-}" ]] || extra+=" +verilator+coverage+file+$logs/${name}_${seed}.dat"
   start=$SECONDS
   # shellcheck disable=SC2086
   timeout "$limit" "$sim" +TEST="$name" +verilator+rand+reset+2 +verilator+seed+"$seed" $extra \

@@ -58,7 +58,7 @@ with `read_slang`, slang, and for `make model` the Debian package rumur, which
 the target installs if it is missing.
 
 ```
-make lint elab mutants test
+make lint elab mutants coverage test
 ```
 
 | target      | what it does                                                     |
@@ -67,6 +67,7 @@ make lint elab mutants test
 | `elab`      | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `test`      | top-level and unit testbenches, every line of `dv/tests/cases/*.list` |
 | `mutants`   | the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` |
+| `coverage`  | line and branch coverage of `rtl/` over every test list, at least 90% |
 | `model`     | the two Murphi models (outside CI)                               |
 | `synth`     | OpenROAD flow synthesis for ASAP7 and timing before placement (outside CI) |
 
@@ -78,23 +79,38 @@ make lint elab mutants test
 | random lines, 60-cycle fill, ops per cycle | at least 0.45 | 0.480 | `make test` (perf_random_lines) |
 | random lines, 96-cycle fill, ops per cycle | at least 0.45 | 0.481 | `make test` (perf_random_lines) |
 | snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 19, 20 with background traffic | `make test` (perf_snoop_latency) |
+| RTL line coverage | at least 90% | 99.1% (456 of 460) | `make coverage` |
+| RTL branch coverage | at least 90% | 99.2% (921 of 928) | `make coverage` |
 | protocol model `fau_home` | no violation | 412,115 states, no error | `make model` |
 | pipeline model `fau_pipe` | no violation | 677,724 states, no error | `make model` |
 
 ## Known issues
 
-- `make synth` on the full design has not completed: ABC technology mapping of
-  the flattened design (about 358,000 generic cells) ran for more than 40
-  minutes without finishing. No cell count, slack or path of the full design
-  is known yet. The scheduler alone synthesized with +310 ps of setup slack
-  before placement, and the agent alone with +979 ps.
-- The scheduler alone maps to about 100,000 cells, mostly wide multiplexers
-  over the 64 line-table entries, so the layout will need reduced sizes or a
-  unit-by-unit run.
-- The ALU forwarding loop was estimated at 2.07 to 2.35 ns at the slow corner
-  on unsized cells, close to the 2.5 ns clock.
-- Coverage, SymbiYosys proofs, the gate-level run from an unknown state and
-  `make pnr` have not been run.
+- The three largest units are big for their job: the scheduler synthesized
+  alone to 100,094 cells, the store to 158,434 and the synchronization unit to
+  85,126 (`make synth DESIGN_NAME=<unit>`, before placement), mostly wide
+  multiplexers over the 64 line-table entries, the 512 store locations and the
+  256 wait entries. The whole design therefore needs reduced sizes or a
+  unit-by-unit run for `make pnr`, which has not been run.
+- Flat synthesis of the whole design did not finish: ABC mapping of the
+  flattened netlist (about 358,000 generic cells) ran for over 40 minutes in
+  each of three attempts. Hierarchical synthesis is used instead.
+- Worst setup slack before placement, each unit synthesized alone: scheduler
+  +310 ps (issue pick from `store_sched_bank_hold` to the next-head update),
+  store +323 ps, synchronization unit +547 ps, ALU +1.56 ns (the forwarding
+  loop into the W row register takes 0.93 ns), agent +979 ps. These were
+  measured before the last changes to the scheduler, store and
+  synchronization unit.
+- The SymbiYosys proofs, the gate-level run from an unknown state and
+  `make pnr` do not exist yet. Coverage has no cover points of the test plan
+  yet, only line and branch figures.
+- The `fau_home` and `fau_pipe` models leave out the synchronization unit, the
+  reset of the pipeline, egress credits, pressure on partial slots and real
+  rows and banks (see `doc/protocol.rst`).
+- The test for a snoop to an EVICTING line covers a refused ReadOwn channel
+  but not the case of every tracker busy. The 18-cycle ready delay after reset
+  is not checked by a committed test.
 - The reference model can report a false failure when an operation with no
   effect is answered after a later operation on the same bytes. It never
   reports a false pass.
+- Mutant M26 is waived as equivalent by reasoning, not by an eqy proof.
