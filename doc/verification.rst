@@ -125,6 +125,9 @@ waived     1 (M26, an allocation clear of a bit that is already clear)
 survived   0
 =========  ==================================================================
 
+M21 and M25 left the table because the barrier logic they were drawn on was
+rewritten and their lines are gone. M31 and M32 were drawn in their place.
+
 Coverage
 --------
 

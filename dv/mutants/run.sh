@@ -25,9 +25,10 @@ prepare() {
   ln -s "$root/dv" "$work/dv"
   ln -s "$root/Makefile" "$work/Makefile"
   [[ -n "$file" ]] || return 0
-  # the line may have moved since the draw: take the match nearest to it
+  # the line may have moved or been reformatted since the draw: take the match nearest to it
   line=$(awk -v old="$old" -v want="$line" '
-    { t = $0; sub(/^[ \t]+/, "", t); sub(/[ \t]+$/, "", t)
+    BEGIN { gsub(/[ \t]+/, " ", old) }
+    { t = $0; sub(/^[ \t]+/, "", t); sub(/[ \t]+$/, "", t); gsub(/[ \t]+/, " ", t)
       if (t == old) { d = NR - want; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } } }
     END { print best }' "$work/$file")
   [[ -n "$line" ]] || return 1
