@@ -16,6 +16,9 @@ export ADDITIONAL_LIBS = $(foreach m,$(FAU_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+
+# the flattened design is too large for one ABC run, so each module is mapped alone
+export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE    :=
 
 export CORNER       = WC
