@@ -76,9 +76,11 @@ make lint elab mutants coverage test
 | figure | target | measured | make target |
 |--------|--------|----------|-------------|
 | hot counter, 64 requesters, ops per cycle | at least 0.95 | 1.000 | `make test` (perf_hot_counter) |
-| random lines, 60-cycle fill, ops per cycle | at least 0.45 | 0.480 | `make test` (perf_random_lines) |
-| random lines, 96-cycle fill, ops per cycle | at least 0.45 | 0.481 | `make test` (perf_random_lines) |
+| random lines, 60-cycle fill, ops per cycle | at least 0.45 | 0.482 | `make test` (perf_random_lines) |
+| random lines, 96-cycle fill, ops per cycle | at least 0.45 | 0.480 | `make test` (perf_random_lines) |
 | snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 19, 20 with background traffic | `make test` (perf_snoop_latency) |
+| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | +219.5 ps (438,531 cells, 29 macros) | `make synth` |
+| hold slack before placement, fast paths from inputs | at least 0 | -2.0 ps, left to placement's hold repair | `make synth` |
 | RTL line coverage | at least 90% | 99.1% (456 of 460) | `make coverage` |
 | RTL branch coverage | at least 90% | 99.2% (921 of 928) | `make coverage` |
 | protocol model `fau_home` | no violation | 412,115 states, no error | `make model` |
@@ -88,19 +90,20 @@ make lint elab mutants coverage test
 
 - The three largest units are big for their job: the scheduler synthesized
   alone to 100,094 cells, the store to 158,434 and the synchronization unit to
-  85,126 (`make synth DESIGN_NAME=<unit>`, before placement), mostly wide
-  multiplexers over the 64 line-table entries, the 512 store locations and the
-  256 wait entries. The whole design therefore needs reduced sizes or a
-  unit-by-unit run for `make pnr`, which has not been run.
-- Flat synthesis of the whole design did not finish: ABC mapping of the
-  flattened netlist (about 358,000 generic cells) ran for over 40 minutes in
-  each of three attempts. Hierarchical synthesis is used instead.
-- Worst setup slack before placement, each unit synthesized alone: scheduler
-  +310 ps (issue pick from `store_sched_bank_hold` to the next-head update),
-  store +323 ps, synchronization unit +547 ps, ALU +1.56 ns (the forwarding
-  loop into the W row register takes 0.93 ns), agent +979 ps. These were
-  measured before the last changes to the scheduler, store and
-  synchronization unit.
+  85,126 (`make synth DESIGN_NAME=<unit>`, before placement, before the last
+  changes to these units), mostly wide multiplexers over the 64 line-table
+  entries, the 512 store locations and the 256 wait entries. The whole design
+  therefore needs reduced sizes or a unit-by-unit run for `make pnr`, which
+  has not been run.
+- `make synth` maps the design module by module. Flat synthesis did not
+  finish: ABC mapping of the flattened netlist (about 358,000 generic cells)
+  ran for 25, 40 and 75 minutes in three attempts without completing.
+- The longest path before placement runs from the store's fold slot register
+  through the bank hold into the scheduler's issue pick and next-head update
+  (2.27 ns of 2.5 ns). Before the scheduler registered its retire and release
+  decisions, a path from the ALU stages through the scheduler into the store's
+  lookup and merge decision failed by 687 ps. No placed or routed timing
+  exists yet.
 - The SymbiYosys proofs, the gate-level run from an unknown state and
   `make pnr` do not exist yet. Coverage has no cover points of the test plan
   yet, only line and branch figures.
