@@ -48,7 +48,7 @@ must wait somewhere in arrival order. A register file costs far less than 128
 headers in flops. The write-back buffer holds four lines because
 victim reads rank last in bank arbitration and a line holds its slot for six
 cycles or more. With three lines the random-miss test reached 0.443 operations
-per cycle and with four 0.482 (``perf_random_lines``). Two lines were not
+per cycle and with four 0.480 (``perf_random_lines``). Two lines were not
 measured.
 
 Units
