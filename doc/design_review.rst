@@ -259,9 +259,9 @@ results. Top-level tests are those of ``dv/tests/cases/top.list``, and
        than the documented 16.
      - It now rises exactly 18 cycles after the release, two in the reset
        synchronizer and 16 more, and the specification says so.
-     - reset_mid_traffic and rand_init check the first credit in the cycle
-       ``fau_ready`` rises. The 18-cycle figure itself is not checked by a
-       committed test.
+     - Every test checks the 18 cycles at each reset it applies, and
+       reset_mid_traffic and rand_init check the first credit in the cycle
+       ``fau_ready`` rises.
    * - REV-6
      - minor
      - A barrier count of 257 to 511 was accepted, and such a barrier could

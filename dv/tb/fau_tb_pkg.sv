@@ -1390,7 +1390,18 @@ package fau_tb_pkg;
         issue(probe);
       end
       vif.rst_n = 1;
+      ready_delay();
       wait_ready();
+    endtask
+
+    // two cycles in the reset synchronizer and 16 more
+    task ready_delay();
+      int n = 0;
+      while (!vif.fau_ready && n <= 40) begin
+        @(negedge vif.clk);
+        n++;
+      end
+      if (n != 18) tb_report::error($sformatf("fau_ready rose %0d cycles after the reset release, expected 18", n));
     endtask
 
     task wait_ready();

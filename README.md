@@ -111,8 +111,7 @@ make lint elab mutants coverage test
   reset of the pipeline, egress credits, pressure on partial slots and real
   rows and banks (see `doc/protocol.rst`).
 - The test for a snoop to an EVICTING line covers a refused ReadOwn channel
-  but not the case of every tracker busy. The 18-cycle ready delay after reset
-  is not checked by a committed test.
+  but not the case of every tracker busy.
 - The reference model can report a false failure when an operation with no
   effect is answered after a later operation on the same bytes. It never
   reports a false pass.
