@@ -329,6 +329,16 @@ package fau_pkg;
     fau_tag_of = line[LINE_W-1:SET_W];
   endfunction
 
+  // lowest set bit of a line table vector
+  function automatic logic [LTE_W-1:0] fau_first_lte(logic [NUM_LTE-1:0] vec);
+    logic [LTE_W-1:0] index;
+    index = '0;
+    for (int e = NUM_LTE - 1; e >= 0; e--) begin
+      if (vec[e]) index = LTE_W'(e);
+    end
+    return index;
+  endfunction
+
   function automatic logic fau_is_amo(fau_op_e op);
     return op <= OP_MAXU;
   endfunction

@@ -65,17 +65,8 @@ module fau_sched_snoop
   fau_loc_t                   loc;
   logic                       drained;
 
-  function automatic logic [LTE_W-1:0] first_index(logic [NUM_LTE-1:0] vec);
-    logic [LTE_W-1:0] idx;
-    idx = '0;
-    for (int e = NUM_LTE - 1; e >= 0; e--) begin
-      if (vec[e]) idx = LTE_W'(e);
-    end
-    return idx;
-  endfunction
-
   assign hit_vec   = snoop_match & ~(NUM_LTE'(1) << RESERVED);
-  assign hit_lte   = first_index(hit_vec);
+  assign hit_lte   = fau_first_lte(hit_vec);
   assign res_snoop = store_sched_lookup_res_valid && (store_sched_lookup_res.kind == LK_SNOOP);
   assign loc.set   = fau_set_of(snoop_line);
   assign loc.way   = way_q;

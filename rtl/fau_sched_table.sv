@@ -209,15 +209,6 @@ module fau_sched_table
   logic                                         compack_load;
   logic         [      LTE_W-1:0]               compack_lte;
 
-  function automatic logic [LTE_W-1:0] first_index(logic [NUM_LTE-1:0] vec);
-    logic [LTE_W-1:0] idx;
-    idx = '0;
-    for (int e = NUM_LTE - 1; e >= 0; e--) begin
-      if (vec[e]) idx = LTE_W'(e);
-    end
-    return idx;
-  endfunction
-
   function automatic fau_loc_t loc_select(logic [NUM_LTE-1:0] onehot, fau_loc_t [NUM_LTE-1:0] locs);
     fau_loc_t loc;
     loc = '0;
@@ -256,9 +247,9 @@ module fau_sched_table
   assign req_hit_reserved = req_match[RESERVED];
   assign req_hit_closing = (req_match & lte_closing) != '0;
   assign req_hit = (req_match & ~(NUM_LTE'(1) << RESERVED)) != '0;
-  assign hit_lte = first_index(req_match);
+  assign hit_lte = fau_first_lte(req_match);
   assign any_free = (free_vec != '0);
-  assign free_lte = first_index(free_vec);
+  assign free_lte = fau_first_lte(free_vec);
   assign mergeable = (req.opcode == OP_ADD) && req.nr && (req.mode == MODE_OWNED) && merge_room;
 
   // wait-way retries get every other cycle of the lookup port while pending
@@ -284,7 +275,7 @@ module fau_sched_table
 
   assign retry_line = line_q[retry_lte];
   assign retry_fire = (retry_vec != '0) && !snoop_lookup_valid && !alloc;
-  assign retry_lte  = first_index(retry_gnt);
+  assign retry_lte  = fau_first_lte(retry_gnt);
 
   // lookup port, snoops first
   always_comb begin
@@ -363,15 +354,15 @@ module fau_sched_table
   // a snoop hit pins the way, so the reserved entry unpins it at the end
   assign snoop_unpin = snoop_end_valid && snoop_end_hit && (snoop_end_lte == LTE_W'(RESERVED));
   assign retire = (retire_vec != '0) && !snoop_unpin;
-  assign retire_lte = first_index(retire_vec);
+  assign retire_lte = fau_first_lte(retire_vec);
   assign release_start = (release_vec != '0);
-  assign release_lte = first_index(release_vec);
+  assign release_lte = fau_first_lte(release_vec);
   assign fold_start = (fold_vec != '0) && !fold_busy_q;
-  assign fold_lte = first_index(fold_vec);
+  assign fold_lte = fau_first_lte(fold_vec);
   assign readown_load = (readown_vec != '0) && (!readown_valid_q || agent_sched_readown_ready);
-  assign readown_lte = first_index(readown_vec);
+  assign readown_lte = fau_first_lte(readown_vec);
   assign compack_load = (compack_vec != '0) && (!compack_valid_q || agent_sched_compack_ready);
-  assign compack_lte = first_index(compack_vec);
+  assign compack_lte = fau_first_lte(compack_vec);
 
   assign unpin_load = snoop_unpin || (retire && pinned_q[retire_lte]);
   assign unpin_loc = snoop_unpin ? lte_loc[RESERVED] : loc_select(

@@ -83,7 +83,7 @@ module fau_store_out
   } wb_hdr_t;
 
   function automatic logic [BANK_ROW_W-1:0] row_of(fau_loc_t loc);
-    return {loc.set[SET_W-1:1], loc.way};
+    return fau_bank_of(loc, 2'b00).row;
   endfunction
 
   function automatic logic [BANK_W-1:0] bank_of(fau_loc_t loc, logic [1:0] wordpair);
