@@ -90,18 +90,18 @@ package fau_pkg;
 
   // fabric request channel
   typedef struct packed {
-    fau_op_e             opcode;
-    fau_size_e           size;
-    logic                nr;
-    logic [RID_W-1:0]    rid;
-    logic [TAG_W-1:0]    tag;
-    logic [ADDR_W-1:0]   addr;
-    logic [AUX_W-1:0]    aux;
+    fau_op_e           opcode;
+    fau_size_e         size;
+    logic              nr;
+    logic [RID_W-1:0]  rid;
+    logic [TAG_W-1:0]  tag;
+    logic [ADDR_W-1:0] addr;
+    logic [AUX_W-1:0]  aux;
   } fau_req_hdr_t;
 
   typedef struct packed {
-    fau_req_hdr_t          hdr;
-    logic [PAYLOAD_W-1:0]  payload;
+    fau_req_hdr_t         hdr;
+    logic [PAYLOAD_W-1:0] payload;
   } fau_req_flit_t;
 
   parameter int unsigned REQ_HDR_W = $bits(fau_req_hdr_t);
@@ -109,82 +109,82 @@ package fau_pkg;
 
   // fabric response channel
   typedef struct packed {
-    logic [RID_W-1:0]   rid;
-    logic [TAG_W-1:0]   tag;
-    fau_status_e        status;
-    logic [OPND_W-1:0]  data;
+    logic [RID_W-1:0]  rid;
+    logic [TAG_W-1:0]  tag;
+    fau_status_e       status;
+    logic [OPND_W-1:0] data;
   } fau_rsp_t;
 
   // home channels
   typedef struct packed {
-    logic [LINE_W-1:0]  line;
-    logic [TRK_W-1:0]   trk;
+    logic [LINE_W-1:0] line;
+    logic [TRK_W-1:0]  trk;
   } fau_home_req_t;
 
   typedef struct packed {
-    logic [TRK_W-1:0]   trk;
-    logic               beat;
-    logic [BEAT_W-1:0]  data;
+    logic [TRK_W-1:0]  trk;
+    logic              beat;
+    logic [BEAT_W-1:0] data;
   } fau_fill_t;
 
   typedef struct packed {
-    logic [LINE_W-1:0]  line;
-    logic               beat;
-    logic               dirty;
-    logic [BEAT_W-1:0]  data;
+    logic [LINE_W-1:0] line;
+    logic              beat;
+    logic              dirty;
+    logic [BEAT_W-1:0] data;
   } fau_wb_t;
 
   typedef struct packed {
-    logic [LINE_W-1:0]      line;
-    logic [SNOOP_ID_W-1:0]  id;
+    logic [LINE_W-1:0]     line;
+    logic [SNOOP_ID_W-1:0] id;
   } fau_snp_t;
 
   typedef struct packed {
-    logic [SNOOP_ID_W-1:0]  id;
-    logic                   hit;
-    logic                   beat;
-    logic [BEAT_W-1:0]      data;
+    logic [SNOOP_ID_W-1:0] id;
+    logic                  hit;
+    logic                  beat;
+    logic [BEAT_W-1:0]     data;
   } fau_snprsp_t;
 
   // region table
   typedef struct packed {
-    logic               en;
-    fau_mode_e          mode;
-    logic [PAGE_W-1:0]  base;
-    logic [PAGE_W-1:0]  limit;
+    logic              en;
+    fau_mode_e         mode;
+    logic [PAGE_W-1:0] base;
+    logic [PAGE_W-1:0] limit;
   } fau_region_t;
 
   // error log
   typedef struct packed {
-    fau_status_e        code;
-    fau_op_e            opcode;
-    fau_size_e          size;
-    logic [RID_W-1:0]   rid;
-    logic [TAG_W-1:0]   tag;
-    logic [ADDR_W-1:0]  addr;
+    fau_status_e       code;
+    fau_op_e           opcode;
+    fau_size_e         size;
+    logic [RID_W-1:0]  rid;
+    logic [TAG_W-1:0]  tag;
+    logic [ADDR_W-1:0] addr;
   } fau_log_t;
 
   // ingress to scheduler, one decoded request per cycle
   typedef struct packed {
-    logic [ENTRY_W-1:0]   entry;
-    logic [LINE_W-1:0]    line;
-    logic [REGION_W-1:0]  region;
-    fau_mode_e            mode;
-    fau_op_e              opcode;
-    fau_size_e            size;
-    logic                 nr;
-    logic [5:0]           offset;
-    logic [RID_W-1:0]     rid;
-    logic [TAG_W-1:0]     tag;
-    logic [63:0]          addend;
+    logic [ENTRY_W-1:0]  entry;
+    logic [LINE_W-1:0]   line;
+    logic [REGION_W-1:0] region;
+    fau_mode_e           mode;
+    fau_op_e             opcode;
+    fau_size_e           size;
+    logic                nr;
+    logic [5:0]          offset;
+    logic [RID_W-1:0]    rid;
+    logic [TAG_W-1:0]    tag;
+    logic [63:0]         addend;
   } fau_disp_t;
 
   // ingress to synchronization unit
   typedef struct packed {
-    logic [RID_W-1:0]        rid;
-    logic [TAG_W-1:0]        tag;
-    logic [BAR_W-1:0]        id;
-    logic [BAR_COUNT_W-1:0]  count;
+    logic [RID_W-1:0]       rid;
+    logic [TAG_W-1:0]       tag;
+    logic [BAR_W-1:0]       id;
+    logic [BAR_COUNT_W-1:0] count;
   } fau_bar_req_t;
 
   // scheduler to store, ordered tag pipeline
@@ -195,91 +195,91 @@ package fau_pkg;
   } fau_lookup_e;
 
   typedef struct packed {
-    fau_lookup_e        kind;
-    logic [LTE_W-1:0]   lte;
-    logic [LINE_W-1:0]  line;
-    fau_size_e          size;
-    logic [5:0]         offset;
-    logic [63:0]        addend;
+    fau_lookup_e       kind;
+    logic [LTE_W-1:0]  lte;
+    logic [LINE_W-1:0] line;
+    fau_size_e         size;
+    logic [5:0]        offset;
+    logic [63:0]       addend;
   } fau_lookup_t;
 
   typedef struct packed {
-    fau_lookup_e        kind;
-    logic [LTE_W-1:0]   lte;
-    logic               hit;
-    logic               evicting;
-    logic               no_way;
-    logic               merged;
-    logic               partial;
-    logic [WAY_W-1:0]   way;
+    fau_lookup_e      kind;
+    logic [LTE_W-1:0] lte;
+    logic             hit;
+    logic             evicting;
+    logic             no_way;
+    logic             merged;
+    logic             partial;
+    logic [WAY_W-1:0] way;
   } fau_lookup_res_t;
 
   // store location
   typedef struct packed {
-    logic [SET_W-1:0]  set;
-    logic [WAY_W-1:0]  way;
+    logic [SET_W-1:0] set;
+    logic [WAY_W-1:0] way;
   } fau_loc_t;
 
   typedef struct packed {
-    logic [LTE_W-1:0]  lte;
-    fau_loc_t          loc;
+    logic [LTE_W-1:0] lte;
+    fau_loc_t         loc;
   } fau_lte_loc_t;
 
   // scheduler to alu issue, also carries sync rechecks
   typedef struct packed {
-    logic                   recheck;
-    logic [ENTRY_W-1:0]     entry;
-    logic [LTE_W-1:0]       lte;
-    fau_loc_t               loc;
-    logic [1:0]             wordpair;
-    logic [REGION_W-1:0]    region;
-    logic [WAITER_W-1:0]    waiter;
-    fau_size_e              size;
-    logic [5:0]             offset;
-    logic [63:0]            cmp;
+    logic                recheck;
+    logic [ENTRY_W-1:0]  entry;
+    logic [LTE_W-1:0]    lte;
+    fau_loc_t            loc;
+    logic [1:0]          wordpair;
+    logic [REGION_W-1:0] region;
+    logic [WAITER_W-1:0] waiter;
+    fau_size_e           size;
+    logic [5:0]          offset;
+    logic [63:0]         cmp;
   } fau_issue_t;
 
   // one alu stage, seen by scheduler drain and store victim choice
   typedef struct packed {
-    logic              valid;
-    logic              recheck;
-    logic [LTE_W-1:0]  lte;
-    fau_loc_t          loc;
+    logic             valid;
+    logic             recheck;
+    logic [LTE_W-1:0] lte;
+    fau_loc_t         loc;
   } fau_alu_occ_t;
 
   parameter int unsigned ALU_OCC_STAGES = 4;
 
   // bank accesses
   typedef struct packed {
-    logic [BANK_W-1:0]      bank;
-    logic [BANK_ROW_W-1:0]  row;
+    logic [BANK_W-1:0]     bank;
+    logic [BANK_ROW_W-1:0] row;
   } fau_bank_addr_t;
 
   typedef struct packed {
-    fau_bank_addr_t     addr;
-    fau_loc_t           loc;
-    logic [ROW_W-1:0]   data;
+    fau_bank_addr_t   addr;
+    fau_loc_t         loc;
+    logic [ROW_W-1:0] data;
   } fau_bank_wr_t;
 
   // fill beat, agent to store landing buffer
   typedef struct packed {
-    logic [LTE_W-1:0]       lte;
-    fau_loc_t               loc;
-    logic [LINE_TAG_W-1:0]  line_tag;
-    logic                   beat;
-    logic [BEAT_W-1:0]      data;
+    logic [LTE_W-1:0]      lte;
+    fau_loc_t              loc;
+    logic [LINE_TAG_W-1:0] line_tag;
+    logic                  beat;
+    logic [BEAT_W-1:0]     data;
   } fau_fill_beat_t;
 
   // scheduler to agent
   typedef struct packed {
-    logic [LTE_W-1:0]   lte;
-    logic [LINE_W-1:0]  line;
-    logic [WAY_W-1:0]   way;
+    logic [LTE_W-1:0]  lte;
+    logic [LINE_W-1:0] line;
+    logic [WAY_W-1:0]  way;
   } fau_readown_t;
 
   typedef struct packed {
-    logic [LTE_W-1:0]   lte;
-    logic [LINE_W-1:0]  line;
+    logic [LTE_W-1:0]  lte;
+    logic [LINE_W-1:0] line;
   } fau_compack_t;
 
   typedef enum logic {
@@ -289,8 +289,8 @@ package fau_pkg;
 
   // outbound line data, store to agent
   typedef struct packed {
-    logic               beat;
-    logic [BEAT_W-1:0]  data;
+    logic              beat;
+    logic [BEAT_W-1:0] data;
   } fau_line_beat_t;
 
   // synchronization events, in order through one queue
@@ -301,16 +301,16 @@ package fau_pkg;
   } fau_evt_e;
 
   typedef struct packed {
-    fau_evt_e               kind;
-    fau_loc_t               loc;
-    logic [WAITER_W-1:0]    waiter;
-    logic                   differs;
-    logic [RID_W-1:0]       rid;
-    logic [TAG_W-1:0]       tag;
-    fau_size_e              size;
-    logic [5:0]             offset;
-    logic [63:0]            value;
-    logic [TIMEOUT_W-1:0]   timeout;
+    fau_evt_e             kind;
+    fau_loc_t             loc;
+    logic [WAITER_W-1:0]  waiter;
+    logic                 differs;
+    logic [RID_W-1:0]     rid;
+    logic [TAG_W-1:0]     tag;
+    fau_size_e            size;
+    logic [5:0]           offset;
+    logic [63:0]          value;
+    logic [TIMEOUT_W-1:0] timeout;
   } fau_sync_evt_t;
 
   // bank mapping: word pair and set bit 0 pick the bank, set[5:1] and way the row
