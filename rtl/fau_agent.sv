@@ -210,7 +210,7 @@ module fau_agent
 
   // fill reception
   assign fill_tracker = home_fau_fill.trk;
-  assign fill_in_range = (fill_tracker < TRK_W'(NUM_TRACKERS));
+  assign fill_in_range = ((TRK_W + 1)'(fill_tracker) < (TRK_W + 1)'(NUM_TRACKERS));
   assign fill_sent = fill_in_range && tracker_sent_q[fill_tracker];
   assign fill_known = fill_sent && (tracker_beat_q[fill_tracker] == home_fau_fill.beat);
 

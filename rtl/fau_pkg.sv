@@ -11,27 +11,39 @@ package fau_pkg;
   parameter int unsigned BEAT_W = 256;
   parameter int unsigned ROW_W = 128;
 
+  // FAU_REDUCED selects the small build used by the layout runs and the formal proofs
+`ifdef FAU_REDUCED
+  parameter int unsigned NUM_ENTRIES = 16;
+  parameter int unsigned NUM_LTE = 8;
+  parameter int unsigned NUM_SETS = 8;
+  parameter int unsigned NUM_PARTIALS = 2;
+  parameter int unsigned NUM_TRACKERS = 4;
+  parameter int unsigned NUM_BARRIERS = 4;
+  parameter int unsigned NUM_WAITERS = 8;
+`else
   parameter int unsigned NUM_ENTRIES = 128;
-  parameter int unsigned ENTRY_W = $clog2(NUM_ENTRIES);
   parameter int unsigned NUM_LTE = 64;
-  parameter int unsigned LTE_W = $clog2(NUM_LTE);
   parameter int unsigned NUM_SETS = 64;
-  parameter int unsigned SET_W = $clog2(NUM_SETS);
-  parameter int unsigned NUM_WAYS = 8;
-  parameter int unsigned WAY_W = $clog2(NUM_WAYS);
-  parameter int unsigned LINE_TAG_W = LINE_W - SET_W;
-  parameter int unsigned NUM_BANKS = 8;
-  parameter int unsigned BANK_W = $clog2(NUM_BANKS);
-  parameter int unsigned BANK_ROWS = 256;
-  parameter int unsigned BANK_ROW_W = $clog2(BANK_ROWS);
   parameter int unsigned NUM_PARTIALS = 8;
   parameter int unsigned NUM_TRACKERS = 48;
-  parameter int unsigned TRK_W = 6;
   parameter int unsigned NUM_BARRIERS = 64;
+  parameter int unsigned NUM_WAITERS = 256;
+`endif
+  parameter int unsigned NUM_WAYS = 8;
+  parameter int unsigned NUM_BANKS = 8;
+
+  parameter int unsigned ENTRY_W = $clog2(NUM_ENTRIES);
+  parameter int unsigned LTE_W = $clog2(NUM_LTE);
+  parameter int unsigned SET_W = $clog2(NUM_SETS);
+  parameter int unsigned WAY_W = $clog2(NUM_WAYS);
+  parameter int unsigned LINE_TAG_W = LINE_W - SET_W;
+  parameter int unsigned BANK_W = $clog2(NUM_BANKS);
+  parameter int unsigned BANK_ROWS = NUM_SETS / 2 * NUM_WAYS;
+  parameter int unsigned BANK_ROW_W = $clog2(BANK_ROWS);
+  parameter int unsigned TRK_W = $clog2(NUM_TRACKERS);
   parameter int unsigned BAR_W = $clog2(NUM_BARRIERS);
   parameter int unsigned BAR_COUNT_W = 9;
   parameter int unsigned BAR_GEN_W = 16;
-  parameter int unsigned NUM_WAITERS = 256;
   parameter int unsigned WAITER_W = $clog2(NUM_WAITERS);
   parameter int unsigned TIMEOUT_W = 24;
   parameter int unsigned TIME_W = 32;

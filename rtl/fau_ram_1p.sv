@@ -12,21 +12,27 @@ module fau_ram_1p #(
 );
 
 `ifdef SYNTHESIS
-  if (DEPTH == 256 && WIDTH == 128) begin : g_256x128
+  localparam int unsigned MACRO_ADDR_W = 8;
+
+  // a shallower array takes the low rows of the macro
+  logic [MACRO_ADDR_W-1:0] macro_addr;
+  assign macro_addr = MACRO_ADDR_W'(addr);
+
+  if (DEPTH <= 256 && WIDTH == 128) begin : g_256x128
     fakeram_256x128 u_macro (
         .clk   (clk),
         .ce_in (ce),
         .we_in (we),
-        .addr_in(addr),
+        .addr_in(macro_addr),
         .wd_in (wdata),
         .rd_out(rdata)
     );
-  end else if (DEPTH == 256 && WIDTH == 32) begin : g_256x32
+  end else if (DEPTH <= 256 && WIDTH == 32) begin : g_256x32
     fakeram7_256x32 u_macro (
         .clk   (clk),
         .ce_in (ce),
         .we_in (we),
-        .addr_in(addr),
+        .addr_in(macro_addr),
         .wd_in (wdata),
         .rd_out(rdata)
     );

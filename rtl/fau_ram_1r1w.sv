@@ -23,31 +23,31 @@ module fau_ram_1r1w #(
   assign wdata_pad = PAD_W'(wdata);
   assign rdata = rdata_pad[WIDTH-1:0];
 
-  // slices of 64 bits side by side, the top slice padded
-  if (DEPTH == 128 && WIDTH > 0) begin : g_128
+  // slices of 64 bits side by side, the top slice padded, and a shallower array in the low rows
+  if (DEPTH > 64 && DEPTH <= 128) begin : g_128
     for (genvar s = 0; s < SLICES; s++) begin : g_slice
       fakeregfile_128x64 u_macro (
           .rclk     (clk),
           .ren_in   (re),
-          .raddr_in (raddr),
+          .raddr_in ($clog2(128)'(raddr)),
           .rdata_out(rdata_pad[s*SLICE_W+:SLICE_W]),
           .wclk     (clk),
           .wen_in   (we),
-          .waddr_in (waddr),
+          .waddr_in ($clog2(128)'(waddr)),
           .wdata_in (wdata_pad[s*SLICE_W+:SLICE_W]),
           .wmask_in ({SLICE_W{1'b1}})
       );
     end
-  end else if (DEPTH == 64 && WIDTH > 0) begin : g_64
+  end else if (DEPTH <= 64) begin : g_64
     for (genvar s = 0; s < SLICES; s++) begin : g_slice
       fakeregfile_64x64 u_macro (
           .rclk     (clk),
           .ren_in   (re),
-          .raddr_in (raddr),
+          .raddr_in ($clog2(64)'(raddr)),
           .rdata_out(rdata_pad[s*SLICE_W+:SLICE_W]),
           .wclk     (clk),
           .wen_in   (we),
-          .waddr_in (waddr),
+          .waddr_in ($clog2(64)'(waddr)),
           .wdata_in (wdata_pad[s*SLICE_W+:SLICE_W]),
           .wmask_in ({SLICE_W{1'b1}})
       );

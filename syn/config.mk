@@ -30,3 +30,8 @@ export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
+
+# the layout runs take the reduced-size build
+ifeq ($(FAU_REDUCED),1)
+export VERILOG_DEFINES = -DFAU_REDUCED
+endif
