@@ -9,7 +9,7 @@ SLANG      ?= slang
 
 RTL_FILES  := $(shell cat rtl/fau.f)
 CHK_FILES  := $(wildcard rtl/chk/*.sv)
-TB_FILES   := $(shell cat dv/tb/tb.f)
+TB_FILES   := $(filter-out +%,$(shell cat dv/tb/tb.f)) $(wildcard dv/tb/*.svh)
 VFLAGS     := --timing --assert -Wno-fatal -Irtl -CFLAGS -O1 --timescale 1ns/1ps \
               --x-assign unique --x-initial unique -j $(JOBS)
 

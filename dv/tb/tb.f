@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/tb.vlt
 dv/tb/fau_tb_if.sv
 dv/tb/fau_tb_pkg.sv

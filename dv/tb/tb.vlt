@@ -6,6 +6,3 @@ lint_off -rule VARHIDDEN -file "*dv/tb/*"
 // class members and interface signals are set and read through handles, which the per-file analysis does not follow
 lint_off -rule UNDRIVEN -file "*dv/tb/*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/*"
-
-// the package holds all testbench classes
-lint_off -rule DECLFILENAME -file "*dv/tb/fau_tb_pkg.sv"

@@ -1,0 +1,1866 @@
+class fau_tests;
+  fau_env   env;
+  tb_config cfg;
+  int       programs_done;
+  int       consumed[bit   [63:0]];
+  bit       apply_done;
+  bit       reset_done;
+  localparam int QUEUE_SLOTS = 8;
+
+  function new(fau_env env);
+    this.env = env;
+    this.cfg = env.cfg;
+  endfunction
+
+  function line_t owned_line(int index);
+    return line_t'(48'h0000_8000_0000 >> 6) + line_t'(index);
+  endfunction
+
+  function traffic_profile lines_profile(int count, int stride = 1, int first = 0);
+    traffic_profile p = new();
+    for (int i = 0; i < count; i++) p.lines.push_back(owned_line(first + i * stride));
+    return p;
+  endfunction
+
+  task start();
+    env.reset_unit();
+    env.cycles(200);
+    if (env.req_credits != NUM_ENTRIES) begin
+      tb_report::error(
+          $sformatf("%0d request credits after reset, expected %0d", env.req_credits, NUM_ENTRIES));
+    end
+    env.setup_default();
+  endtask
+
+  // send one operation and wait for its answer
+  task send_wait(tb_op o);
+    env.issue(o);
+    wait_answer(o);
+  endtask
+
+  task wait_answer(tb_op o);
+    longint deadline = tb_report::cycle + longint'(cfg.watchdog);
+    while (!o.responded && tb_report::cycle < deadline) env.cycles(1);
+    if (!o.responded) tb_report::error($sformatf("%s: never answered", o.describe()));
+  endtask
+
+  task directed_amoadd();
+    bit [47:0] addr[4] = '{48'h8000_1040, 48'h8000_1048, 48'h8000_2004, 48'h8000_2fc0};
+    start();
+    foreach (addr[i]) begin
+      fau_size_e size = addr[i][2] ? SZ_W : SZ_D;
+      bit [127:0] expected = read_operand(
+          env.home.memory(addr[i][47:6]), int'(addr[i][5:0]), size_bytes(size)
+      );
+      for (int k = 0; k < 6; k++) begin
+        bit [127:0] addend = k == 0 ? 128'd1 : {64'd0, rand64()} & size_mask(size);
+        tb_op o = env.make(1 + k % 3, OP_ADD, size, addr[i], addend);
+        send_wait(o);
+        if (o.rsp_status != ST_OK || o.rsp_data != expected) begin
+          tb_report::error($sformatf(
+                           "%s: returned %h, expected %h", o.describe(), o.rsp_data, expected));
+        end
+        expected = (expected + addend) & size_mask(size);
+      end
+    end
+    env.drain();
+  endtask
+
+  task rand_amoadd_few_lines();
+    traffic_profile p = lines_profile(4);
+    p.words = 2;
+    start();
+    env.add_requesters(32, 250, 4, p);
+    env.drain();
+  endtask
+
+  task rand_amoadd_many_lines();
+    traffic_profile p = lines_profile(4096, 3);
+    p.words = 4;
+    start();
+    env.add_requesters(16, 600, 8, p);
+    env.drain();
+  endtask
+
+  task rand_all_ops();
+    traffic_profile p = lines_profile(64, 7);
+    p.opcodes = 16'h03ff;
+    p.nr_pct  = 20;
+    p.words   = 4;
+    start();
+    env.add_requesters(16, 400, 4, p);
+    env.drain();
+  endtask
+
+  // 24 lines of one set, so that victims are chosen while operations are queued
+  task rand_set_conflict();
+    traffic_profile p = lines_profile(24, NUM_SETS);
+    p.opcodes = 16'h03ff;
+    p.nr_pct = 20;
+    p.words = 2;
+    cfg.snoop_permille = 20;
+    start();
+    env.add_requesters(16, 400, 6, p);
+    env.drain();
+  endtask
+
+  // first flit and first register access right after reset, then random traffic
+  task rand_init();
+    traffic_profile p = lines_profile(256, 3);
+    bit [31:0] id;
+    p.opcodes = 16'h03ff;
+    p.nr_pct  = 20;
+    env.reset_unit(20, 1);
+    env.read_reg(12'h000, id);
+    if (id != 32'h4641_5501) tb_report::error($sformatf("ID read %h right after reset", id));
+    if (env.first_send != env.first_credit + 1) begin
+      tb_report::error($sformatf(
+                       "first flit after reset in cycle %0d, first credit in %0d",
+                       env.first_send,
+                       env.first_credit
+                       ));
+    end
+    env.setup_default();
+    env.add_requesters(16, 300, 6, p);
+    env.drain();
+  endtask
+
+  task cas_q_upper_fail();
+    bit [47:0] addr = 48'h8000_3000;
+    bit [127:0] value;
+    bit [127:0] swap = {rand64(), rand64()};
+    tb_op o;
+    start();
+
+    o = env.make(2, OP_CAS, SZ_Q, addr, {rand64(), rand64()}, {rand64(), rand64()});
+    send_wait(o);
+    value = o.rsp_data;
+
+    o = env.make(2, OP_CAS, SZ_Q, addr, {~value[127:64], value[63:0]}, swap);
+    send_wait(o);
+    if (o.rsp_data != value)
+      tb_report::error($sformatf("upper-half CAS.Q returned %h, expected %h", o.rsp_data, value));
+
+    o = env.make(2, OP_CAS, SZ_Q, addr, {value[127:64], ~value[63:0]}, swap);
+    send_wait(o);
+    if (o.rsp_data != value)
+      tb_report::error($sformatf("lower-half CAS.Q returned %h, expected %h", o.rsp_data, value));
+
+    o = env.make(2, OP_CAS, SZ_Q, addr, value, swap);
+    send_wait(o);
+    if (o.rsp_data != value)
+      tb_report::error($sformatf(
+                       "CAS.Q stored on a failed compare: %h, expected %h", o.rsp_data, value));
+
+    o = env.make(2, OP_CAS, SZ_Q, addr, swap, value);
+    send_wait(o);
+    if (o.rsp_data != swap)
+      tb_report::error($sformatf("matching CAS.Q did not store: %h, expected %h", o.rsp_data, swap
+                       ));
+    env.drain();
+  endtask
+
+  task errors();
+    tb_op sent[$];
+    bit [31:0] data;
+    bit [31:0] count;
+    bit [47:0] good = 48'h8000_5000;
+    start();
+
+    sent.push_back(env.make(3, fau_op_e'(4'd12), SZ_D, good));
+    sent.push_back(env.make(3, fau_op_e'(4'd15), SZ_W, good));
+    sent.push_back(env.make(3, OP_ADD, fau_size_e'(2'd3), good));
+    sent.push_back(env.make(3, OP_ADD, SZ_Q, good));
+    sent.push_back(env.make(3, OP_CAS, SZ_W, good));
+    sent.push_back(env.make(3, OP_CAS, SZ_D, good, 0, 0, 1));
+    sent.push_back(env.make(3, OP_WAITNE, SZ_D, good, 0, 0, 1));
+    sent.push_back(env.make(3, OP_ADD, SZ_D, good + 48'd4));
+    sent.push_back(env.make(3, OP_CAS, SZ_Q, good + 48'd8));
+    sent.push_back(env.make(3, OP_SWAP, SZ_W, good + 48'd2));
+    sent.push_back(env.make(3, OP_ADD, SZ_D, 48'h0000_a000_0000));
+    sent.push_back(env.make(3, OP_ADD, SZ_D, 48'h0000_a000_0004));
+    env.write_reg(12'h010, 32'h1);
+    foreach (sent[i]) send_wait(sent[i]);
+
+    read_reg_expect(12'h018, 32'h0000_0408, "LOG_COUNT");
+    read_reg_expect(12'h004, 32'h6, "STATUS");
+    read_reg_expect(12'h014, 32'h1, "IRQ_STATUS");
+    if (!env.vif.fau_soc_irq)
+      tb_report::error("interrupt low with a pending log entry and IRQ_EN set");
+    for (int i = 0; i < 8; i++) begin
+      tb_op o = sent[i];
+      env.read_reg(12'h020, data);
+      if (data != {o.flit.hdr.tag, o.flit.hdr.rid, 6'd0, 2'(o.flit.hdr.size), 4'(o.flit.hdr.opcode), 4'(o.expected)}) begin
+        tb_report::error($sformatf("log entry %0d info %h for %s", i, data, o.describe()));
+      end
+      env.read_reg(12'h024, data);
+      if (data != o.flit.hdr.addr[31:0])
+        tb_report::error($sformatf("log entry %0d address %h", i, data));
+      env.read_reg(12'h028, data);
+      if (data != {16'd0, o.flit.hdr.addr[47:32]})
+        tb_report::error($sformatf("log entry %0d high address %h", i, data));
+      env.write_reg(12'h01c, 32'h1);
+    end
+    env.read_reg(12'h018, count);
+    if (count != 32'h0000_0400)
+      tb_report::error($sformatf("LOG_COUNT %h after popping, expected 00000400", count));
+    env.write_reg(12'h01c, 32'h2);
+    read_reg_expect(12'h018, 32'h0, "LOG_COUNT after clear");
+    read_reg_expect(12'h000, 32'h4641_5501, "ID");
+    if (env.vif.fau_soc_irq) tb_report::error("interrupt high with an empty log");
+    bus_errors();
+    env.drain();
+  endtask
+
+  // accesses that must complete with PSLVERR and no effect
+  task bus_errors();
+    bit [31:0] data;
+    bit slverr;
+    env.apb(1, 12'h000, 32'h1234_5678, data, slverr);
+    if (!slverr) tb_report::error("write to ID without PSLVERR");
+    env.apb(1, 12'h110, 32'h3, data, slverr, 4'h3);
+    if (!slverr) tb_report::error("write with partial strobes without PSLVERR");
+    env.apb(0, 12'h0f0, 0, data, slverr);
+    if (!slverr || data != 0)
+      tb_report::error($sformatf("read of an undefined address: PSLVERR %0d data %h", slverr, data
+                       ));
+    read_reg_expect(12'h000, 32'h4641_5501, "ID after a write");
+    read_reg_expect(12'h110, 32'h1, "REGION_CTRL(0) after a partial write");
+  endtask
+
+  task read_reg_expect(bit [11:0] addr, bit [31:0] expected, string name);
+    bit [31:0] data;
+    env.read_reg(addr, data);
+    if (data != expected)
+      tb_report::error($sformatf("%s read %h, expected %h", name, data, expected));
+  endtask
+
+  task backpressure();
+    traffic_profile p = lines_profile(256, 5);
+    p.opcodes = 16'h03ff;
+    p.nr_pct = 10;
+    cfg.rsp_credit_pct = 30;
+    cfg.rsp_starve_period = 3000;
+    cfg.rsp_starve_length = 1500;
+    cfg.home_req_ready_pct = 50;
+    cfg.home_ready_pct = 40;
+    cfg.fill_gap_pct = 50;
+    cfg.fill_jitter = 40;
+    cfg.req_rate_pct = 70;
+    start();
+    env.add_requesters(24, 200, 6, p);
+    env.drain();
+  endtask
+
+  task reset_mid_traffic();
+    traffic_profile p = lines_profile(128, 3);
+    p.opcodes = 16'h03ff;
+    cfg.snoop_permille = 20;
+    start();
+    env.add_requesters(16, 300, 8, p);
+    repeat (2) begin
+      env.cycles(1500 + $urandom_range(500));
+      env.reset_unit(5 + $urandom_range(30), 1);
+      env.setup_default();
+      if (env.first_send != env.first_credit + 1) begin
+        tb_report::error($sformatf(
+                         "first flit after reset in cycle %0d, first credit in %0d",
+                         env.first_send,
+                         env.first_credit
+                         ));
+      end
+    end
+    env.cycles(500);
+    if (env.credits_since_ready < NUM_ENTRIES) begin
+      tb_report::error($sformatf(
+                       "only %0d credits returned after the reset", env.credits_since_ready));
+    end
+    env.drain();
+  endtask
+
+  task snoop_random();
+    traffic_profile p = lines_profile(64, 5);
+    p.opcodes = 16'h03ff;
+    p.nr_pct = 10;
+    cfg.snoop_permille = 100;
+    start();
+    env.add_requesters(16, 400, 4, p);
+    env.drain();
+    if (env.home.snoops_done < 200)
+      tb_report::error($sformatf("only %0d snoops completed", env.home.snoops_done));
+  endtask
+
+  task snoop_during_rerequest();
+    traffic_profile p = lines_profile(6);
+    cfg.snoop_permille = 300;
+    cfg.snoop_rerequest_pct = 60;
+    start();
+    env.add_requesters(12, 300, 4, p);
+    env.drain();
+    if (env.home.rerequest_snoops < 5) begin
+      tb_report::error($sformatf(
+                       "only %0d snoops met a ReadOwn in flight", env.home.rerequest_snoops));
+    end
+  endtask
+
+  task passthru();
+    traffic_profile p = new();
+    bit [47:0] base = 48'h0000_9000_0000;
+    for (int i = 0; i < 32; i++) p.lines.push_back(line_t'(base >> 6) + line_t'(i * 3));
+    p.opcodes = 16'h03ff;
+    start();
+    env.set_region(1, base, base + 48'hffff, MODE_PASSTHRU);
+    env.apply(16'h0002);
+    env.add_requesters(8, 200, 4, p);
+    env.wait_traffic();
+    env.cycles(400);
+    if (env.home.line_outs < 100)
+      tb_report::error($sformatf("only %0d PASSTHRU releases", env.home.line_outs));
+    foreach (p.lines[i]) begin
+      if (env.home.held_set.exists(p.lines[i]))
+        tb_report::error($sformatf("PASSTHRU line %h still held", p.lines[i]));
+    end
+    env.drain();
+  endtask
+
+  function void perf(string name, real value, real target);
+    $display("PERF %s %0.3f", name, value);
+    if (value < target)
+      tb_report::error($sformatf("%s %0.3f below the target %0.3f", name, value, target));
+  endfunction
+
+  task perf_hot_counter();
+    traffic_profile p = new();
+    int total = 10240;
+    p.lines.push_back(owned_line(40));
+    p.words = 1;
+    p.word_pct = 0;
+    start();
+    env.record_times = 1;
+    env.add_requesters(64, total / 64, 4, p);
+    env.wait_traffic();
+    if (env.rsp_times.size() < 10001) tb_report::error("too few responses for the measurement");
+    else perf("perf_hot_counter", 10000.0 / real'(env.rsp_times[10000] - env.rsp_times[0]), 0.95);
+    env.drain();
+  endtask
+
+  task perf_random_lines();
+    traffic_profile p = lines_profile(8192);
+    int total = 12000;
+    p.words = 4;
+    start();
+    env.record_times = 1;
+    env.add_requesters(32, total / 32, 8, p);
+    env.wait_traffic();
+    $display("INFO  %0d ReadOwns, %0.1f trackers busy on average", env.home.readowns,
+             real'(env.home.tracker_cycles) / real'(env.home.busy_cycles));
+    if (env.rsp_times.size() < total) tb_report::error("too few responses for the measurement");
+    else
+      perf($sformatf("perf_random_lines_lat%0d", cfg.fill_latency),
+           real'(total - 2000) / real'(env.rsp_times[total-1] - env.rsp_times[1999]), 0.45);
+    env.drain();
+  endtask
+
+  task perf_snoop_latency();
+    bit background;
+    longint worst = 0;
+    void'($value$plusargs("BACKGROUND=%d", background));
+    start();
+    if (background) begin
+      traffic_profile p = lines_profile(2048, 1, 4096);
+      env.add_requesters(16, 400, 4, p, 100);
+    end
+    for (int round = 0; round < 4; round++) begin
+      line_t line = owned_line(round * 64 + 7);
+      longint deadline;
+      int queued_ops;
+      tb_op round_ops[$];
+      for (int i = 0; i < 64; i++) begin
+        tb_op o = env.make(i, OP_ADD, SZ_D, {line, 6'd8 * 6'(i % 8)}, {64'd0, rand64()});
+        env.issue(o);
+        round_ops.push_back(o);
+      end
+      deadline = tb_report::cycle + 5000;
+      while (!(env.home.lines.exists(
+          line
+      ) && env.home.lines[line].state == 2) && tb_report::cycle < deadline) begin
+        env.cycles(1);
+      end
+      env.home.force_queue.push_back(line);
+      queued_ops = 0;
+      foreach (round_ops[i]) if (!round_ops[i].responded) queued_ops++;
+      if (queued_ops < 32)
+        tb_report::error($sformatf("only %0d operations queued at the snoop", queued_ops));
+      env.cycles(1);
+      while ((env.home.snp_pending || env.home.snp_out) && tb_report::cycle < deadline)
+      env.cycles(1);
+      if (tb_report::cycle >= deadline)
+        tb_report::error($sformatf("snoop round %0d did not complete", round));
+      else if (env.home.last_snoop_latency > worst) worst = env.home.last_snoop_latency;
+      foreach (round_ops[i]) begin
+        while (!round_ops[i].responded && tb_report::cycle < deadline + 20000) env.cycles(1);
+      end
+    end
+    $display("PERF perf_snoop_latency %0d", worst);
+    if (worst > 24) tb_report::error($sformatf("snoop answered after %0d cycles, limit 24", worst));
+    env.drain();
+  endtask
+
+  task send_all(tb_op ops[$]);
+    foreach (ops[i]) env.issue(ops[i]);
+  endtask
+
+  task wait_all(tb_op ops[$], int limit);
+    longint deadline = tb_report::cycle + longint'(limit);
+    foreach (ops[i]) begin
+      while (!ops[i].responded && tb_report::cycle < deadline) env.cycles(1);
+      if (!ops[i].responded) begin
+        tb_report::error($sformatf("%s: never answered", ops[i].describe()));
+        return;
+      end
+    end
+  endtask
+
+  function bit [31:0] barrier_aux(int id, int count);
+    return {15'd0, 9'(count), 2'd0, 6'(id)};
+  endfunction
+
+  // rounds of 16 arrivals, a disagreeing arrival while a generation is open, a reset
+  // that aborts parked arrivals, and a count of zero
+  task barrier();
+    int parties = 16;
+    tb_op ops[$];
+    tb_op odd;
+    start();
+    for (int round = 0; round < 3; round++) begin
+      ops.delete();
+      for (int i = 0; i < parties; i++)
+      ops.push_back(env.make(i, OP_BARRIER, SZ_D, 0, 0, 0, 0, barrier_aux(9, parties)));
+      for (int i = 0; i < parties - 1; i++) env.issue(ops[i]);
+      env.cycles(300);
+      foreach (ops[i])
+      if (ops[i].responded)
+        tb_report::error($sformatf("barrier arrival answered early: %s", ops[i].describe()));
+      if (round == 1) begin
+        odd = env.make(40, OP_BARRIER, SZ_D, 0, 0, 0, 0, barrier_aux(9, parties + 1));
+        send_wait(odd);
+        if (odd.rsp_status != ST_ERR_BARRIER)
+          tb_report::error($sformatf("disagreeing count answered %0d", odd.rsp_status));
+      end
+      env.issue(ops[parties-1]);
+      wait_all(ops, 5000);
+      foreach (ops[i]) begin
+        if (ops[i].rsp_status != ST_OK || ops[i].rsp_data != 128'(round)) begin
+          tb_report::error($sformatf(
+                           "barrier round %0d answered status %0d data %h",
+                           round,
+                           ops[i].rsp_status,
+                           ops[i].rsp_data
+                           ));
+        end
+      end
+    end
+
+    ops.delete();
+    for (int i = 0; i < 5; i++)
+      ops.push_back(env.make(i, OP_BARRIER, SZ_W, 0, 0, 0, 0, barrier_aux(9, 8)));
+    send_all(ops);
+    env.cycles(300);
+    env.write_reg(12'h00c, 32'd9);
+    wait_all(ops, 2000);
+    foreach (ops[i])
+      if (ops[i].rsp_status != ST_ABORTED)
+        tb_report::error($sformatf("reset barrier arrival answered %0d", ops[i].rsp_status));
+
+    ops.delete();
+    for (int i = 0; i < 2; i++)
+      ops.push_back(env.make(i, OP_BARRIER, SZ_W, 0, 0, 0, 0, barrier_aux(9, 2)));
+    send_all(ops);
+    wait_all(ops, 2000);
+    foreach (ops[i])
+      if (ops[i].rsp_status != ST_OK || ops[i].rsp_data != 0)
+        tb_report::error("generation did not restart at 0 after the barrier reset");
+
+    odd = env.make(3, OP_BARRIER, SZ_W, 0, 0, 0, 0, barrier_aux(10, 0));
+    send_wait(odd);
+    env.drain();
+  endtask
+
+  // a waiter on the current value, woken by a write from another requester
+  task waitne_write();
+    bit [47:0] addr = 48'h8000_6010;
+    bit [127:0] value;
+    bit [127:0] fresh = {64'd0, rand64()};
+    tb_op probe;
+    tb_op waiter;
+    tb_op writer;
+    start();
+    probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+    send_wait(probe);
+    value  = probe.rsp_data;
+    waiter = env.make(2, OP_WAITNE, SZ_D, addr, value, 0, 0, 0);
+    env.issue(waiter);
+    env.cycles(200);
+    if (waiter.responded)
+      tb_report::error($sformatf("WAITNE on an equal word answered at once: %0d", waiter.rsp_status
+                       ));
+    writer = env.make(3, OP_SWAP, SZ_D, addr, value);
+    send_wait(writer);
+    env.cycles(100);
+    if (waiter.responded) tb_report::error("WAITNE woken by a write that left the word equal");
+    writer = env.make(3, OP_SWAP, SZ_D, addr, fresh);
+    send_wait(writer);
+    wait_answer(waiter);
+    if (waiter.rsp_status != ST_OK || waiter.rsp_data != fresh) begin
+      tb_report::error($sformatf(
+                       "WAITNE answered status %0d data %h, expected OK %h",
+                       waiter.rsp_status,
+                       waiter.rsp_data,
+                       fresh
+                       ));
+    end
+    waiter = env.make(2, OP_WAITNE, SZ_D, addr, value, 0, 0, 0);
+    send_wait(waiter);
+    if (waiter.rsp_status != ST_OK || waiter.rsp_data != fresh)
+      tb_report::error("WAITNE on a different word did not answer at once");
+    env.drain();
+  endtask
+
+  task waitne_timeout();
+    bit [47:0] addr = 48'h8000_6020;
+    tb_op probe;
+    tb_op waiter;
+    longint timeout = 1000;
+    start();
+    probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+    send_wait(probe);
+    waiter = env.make(2, OP_WAITNE, SZ_D, addr, probe.rsp_data, 0, 0, 32'(timeout));
+    send_wait(waiter);
+    if (waiter.rsp_status != ST_TIMEOUT)
+      tb_report::error($sformatf("WAITNE time-out answered %0d", waiter.rsp_status));
+    else if (waiter.rsp_cycle - waiter.send_cycle < longint'(timeout) || waiter.rsp_cycle - waiter.send_cycle > longint'(timeout + 612)) begin
+      tb_report::error($sformatf(
+                       "WAITNE time-out after %0d cycles, expected %0d to %0d",
+                       waiter.rsp_cycle - waiter.send_cycle,
+                       timeout,
+                       timeout + 512
+                       ));
+    end
+    env.drain();
+  endtask
+
+  task waitne_snoop();
+    bit [47:0] addr = 48'h8000_6040;
+    tb_op probe;
+    tb_op waiter;
+    start();
+    probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+    send_wait(probe);
+    waiter = env.make(2, OP_WAITNE, SZ_D, addr, probe.rsp_data, 0, 0, 0);
+    env.issue(waiter);
+    env.cycles(200);
+    env.home.force_queue.push_back(addr[47:6]);
+    wait_answer(waiter);
+    if (waiter.rsp_status != ST_RECHECK)
+      tb_report::error($sformatf("WAITNE on a snooped line answered %0d", waiter.rsp_status));
+    env.drain();
+  endtask
+
+  task wait_table_full();
+    bit [47:0] addr = 48'h8000_6080;
+    bit [127:0] fresh = {64'd0, rand64()};
+    tb_op probe;
+    tb_op writer;
+    tb_op extra;
+    tb_op waiters[$];
+    start();
+    probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+    send_wait(probe);
+    for (int i = 0; i < NUM_WAITERS; i++)
+      waiters.push_back(env.make(i % 64, OP_WAITNE, SZ_D, addr, probe.rsp_data, 0, 0, 0));
+    send_all(waiters);
+    env.cycles(3000);
+    foreach (waiters[i])
+      if (waiters[i].responded)
+        tb_report::error($sformatf("parked waiter answered %0d", waiters[i].rsp_status));
+    extra = env.make(100, OP_WAITNE, SZ_D, addr, probe.rsp_data, 0, 0, 0);
+    send_wait(extra);
+    if (extra.rsp_status != ST_RETRY)
+      tb_report::error($sformatf("WAITNE in a full wait table answered %0d", extra.rsp_status));
+    writer = env.make(101, OP_SWAP, SZ_D, addr, fresh);
+    send_wait(writer);
+    wait_all(waiters, 5000);
+    foreach (waiters[i]) begin
+      if (waiters[i].rsp_status != ST_OK || waiters[i].rsp_data != fresh) begin
+        tb_report::error(
+            $sformatf(
+            "woken waiter answered %0d data %h", waiters[i].rsp_status, waiters[i].rsp_data));
+      end
+    end
+    env.drain();
+  endtask
+
+  task region_change_in_flight();
+    traffic_profile p = new();
+    bit [47:0] base = 48'h0000_9100_0000;
+    for (int i = 0; i < 24; i++) p.lines.push_back(line_t'(base >> 6) + line_t'(i * 5));
+    p.opcodes = 16'h03ff;
+    p.nr_pct  = 20;
+    start();
+    env.set_region(2, base, base + 48'hffff, MODE_OWNED);
+    env.apply(16'h0004);
+    env.add_requesters(12, 400, 6, p);
+    repeat (4) begin
+      env.cycles(600);
+      env.set_region(2, base, base + 48'hffff,
+                     env.shadow[2].mode == MODE_OWNED ? MODE_PASSTHRU : MODE_OWNED);
+      env.apply(16'h0004);
+    end
+    env.wait_traffic();
+    env.drain();
+  endtask
+
+  task partial_eviction();
+    traffic_profile p = lines_profile(1024, 1);
+    p.nr_pct = 90;
+    p.words = 2;
+    cfg.snoop_permille = 30;
+    start();
+    env.add_requesters(16, 500, 8, p);
+    env.drain();
+  endtask
+
+  // ticket lock around a non-atomic increment: a lost wake-up hangs, a broken lock loses counts
+  task ticket_program(int rid, int rounds, bit [47:0] ticket, bit [47:0] serving,
+                      bit [47:0] counter);
+    for (int k = 0; k < rounds; k++) begin
+      tb_op o = env.make(rid, OP_ADD, SZ_D, ticket, 1);
+      bit [127:0] mine;
+      bit [127:0] now;
+      send_wait(o);
+      mine = o.rsp_data;
+      o = env.make(rid, OP_ADD, SZ_D, serving, 0);
+      send_wait(o);
+      now = o.rsp_data;
+      while (now != mine && tb_report::errors == 0) begin
+        o = env.make(rid, OP_WAITNE, SZ_D, serving, now);
+        send_wait(o);
+        if (o.rsp_status == ST_OK) now = o.rsp_data;
+        else begin
+          o = env.make(rid, OP_ADD, SZ_D, serving, 0);
+          send_wait(o);
+          now = o.rsp_data;
+        end
+      end
+      o = env.make(rid, OP_ADD, SZ_D, counter, 0);
+      send_wait(o);
+      o = env.make(rid, OP_SWAP, SZ_D, counter, o.rsp_data + 128'd1);
+      send_wait(o);
+      o = env.make(rid, OP_ADD, SZ_D, serving, 1);
+      send_wait(o);
+    end
+    programs_done++;
+  endtask
+
+  // read a word until it holds the wanted value, parking on WAITNE in between
+  task wait_until(int rid, bit [47:0] addr, bit [127:0] wanted);
+    tb_op o = env.make(rid, OP_ADD, SZ_D, addr, 0);
+    bit [127:0] now;
+    send_wait(o);
+    now = o.rsp_data;
+    while (now != wanted && tb_report::errors == 0) begin
+      o = env.make(rid, OP_WAITNE, SZ_D, addr, now);
+      send_wait(o);
+      if (o.rsp_status == ST_OK) now = o.rsp_data;
+      else begin
+        o = env.make(rid, OP_ADD, SZ_D, addr, 0);
+        send_wait(o);
+        now = o.rsp_data;
+      end
+    end
+  endtask
+
+  // slot n holds its state word at ring + 16n and its data word after it. State 2r means
+  // empty for round r, 2r + 1 full.
+  task producer(int rid, int items, bit [47:0] ring, bit [47:0] tail);
+    for (int k = 0; k < items; k++) begin
+      tb_op o = env.make(rid, OP_ADD, SZ_D, tail, 1);
+      bit [47:0] slot;
+      bit [63:0] round;
+      send_wait(o);
+      slot  = ring + 48'(16 * (o.rsp_data % 128'(QUEUE_SLOTS)));
+      round = 64'(o.rsp_data / 128'(QUEUE_SLOTS));
+      wait_until(rid, slot, 128'(2 * round));
+      send_wait(env.make(rid, OP_SWAP, SZ_D, slot + 48'd8, {64'd0, 32'(rid), 32'(k)}));
+      send_wait(env.make(rid, OP_SWAP, SZ_D, slot, 128'(2 * round + 1)));
+    end
+    programs_done++;
+  endtask
+
+  task consumer(int rid, int items, bit [47:0] ring, bit [47:0] head);
+    for (int k = 0; k < items; k++) begin
+      tb_op o = env.make(rid, OP_ADD, SZ_D, head, 1);
+      bit [47:0] slot;
+      bit [63:0] round;
+      send_wait(o);
+      slot  = ring + 48'(16 * (o.rsp_data % 128'(QUEUE_SLOTS)));
+      round = 64'(o.rsp_data / 128'(QUEUE_SLOTS));
+      wait_until(rid, slot, 128'(2 * round + 1));
+      o = env.make(rid, OP_ADD, SZ_D, slot + 48'd8, 0);
+      send_wait(o);
+      consumed[o.rsp_data[63:0]]++;
+      send_wait(env.make(rid, OP_SWAP, SZ_D, slot, 128'(2 * round + 2)));
+    end
+    programs_done++;
+  endtask
+
+  task producer_consumer();
+    bit [47:0] ring = 48'h8000_7100;
+    bit [47:0] head = 48'h8000_7200;
+    bit [47:0] tail = 48'h8000_7208;
+    int parties = 4;
+    int items = 24;
+    cfg.snoop_permille   = 5;
+    cfg.agent_modify_pct = 0;
+    start();
+    for (int i = 0; i < QUEUE_SLOTS; i++)
+      send_wait(env.make(60, OP_SWAP, SZ_D, ring + 48'(16 * i), 0));
+    send_wait(env.make(60, OP_SWAP, SZ_D, head, 0));
+    send_wait(env.make(60, OP_SWAP, SZ_D, tail, 0));
+    programs_done = 0;
+    consumed.delete();
+    for (int i = 0; i < parties; i++) begin
+      automatic int rid = i;
+      fork
+        producer(rid, items, ring, tail);
+        consumer(rid + 8, items, ring, head);
+      join_none
+    end
+    while (programs_done < 2 * parties && tb_report::errors == 0) env.cycles(1);
+    for (int p = 0; p < parties; p++) begin
+      for (int k = 0; k < items; k++) begin
+        bit [63:0] value = {32'(p), 32'(k)};
+        if (!consumed.exists(value) || consumed[value] != 1) begin
+          tb_report::error($sformatf(
+                           "item %0d of producer %0d consumed %0d times",
+                           k,
+                           p,
+                           consumed.exists(
+                               value
+                           ) ? consumed[value] : 0
+                           ));
+        end
+      end
+    end
+    env.drain();
+  endtask
+
+  task ticket_lock();
+    bit [47:0] ticket = 48'h8000_7000;
+    bit [47:0] serving = 48'h8000_7008;
+    bit [47:0] counter = 48'h8000_7040;
+    int parties = 8;
+    int rounds = 12;
+    tb_op o;
+    cfg.snoop_permille   = 5;
+    cfg.agent_modify_pct = 0;
+    start();
+    send_wait(env.make(60, OP_SWAP, SZ_D, ticket, 0));
+    send_wait(env.make(60, OP_SWAP, SZ_D, serving, 0));
+    send_wait(env.make(60, OP_SWAP, SZ_D, counter, 0));
+    programs_done = 0;
+    for (int i = 0; i < parties; i++) begin
+      automatic int rid = i;
+      fork
+        ticket_program(rid, rounds, ticket, serving, counter);
+      join_none
+    end
+    while (programs_done < parties && tb_report::errors == 0) env.cycles(1);
+    o = env.make(60, OP_ADD, SZ_D, counter, 0);
+    send_wait(o);
+    if (o.rsp_data != 128'(parties * rounds)) begin
+      tb_report::error($sformatf(
+                       "counter %0d after %0d locked increments", o.rsp_data, parties * rounds));
+    end
+    env.drain();
+  endtask
+
+  function line_t set_line(int set, int index);
+    return owned_line(set + index * NUM_SETS);
+  endfunction
+
+  function bit held(line_t line);
+    return env.home.lines.exists(line) && env.home.lines[line].state == home_model::HELD;
+  endfunction
+
+  task wait_held(line_t line, int limit = 2000);
+    longint deadline = tb_report::cycle + longint'(limit);
+    while (!held(line) && tb_report::cycle < deadline) env.cycles(1);
+    if (!held(line)) tb_report::error($sformatf("line %h never held", line));
+  endtask
+
+  // make a line resident and idle
+  task touch(line_t line, int rid = 200);
+    send_wait(env.make(rid, OP_ADD, SZ_D, {line, 6'd0}, 0));
+    wait_held(line);
+  endtask
+
+  function bit snoop_idle();
+    return !env.home.snp_pending && !env.home.snp_out && env.home.force_queue.size() == 0;
+  endfunction
+
+  task wait_snoop_idle(int limit = 3000);
+    longint deadline = tb_report::cycle + longint'(limit);
+    while (!snoop_idle() && tb_report::cycle < deadline) env.cycles(1);
+    if (!snoop_idle()) tb_report::error("snoop not answered");
+  endtask
+
+  task wait_wb_valid(line_t line, int limit, output bit seen);
+    longint deadline = tb_report::cycle + longint'(limit);
+    seen = 0;
+    while (tb_report::cycle < deadline) begin
+      if (env.vif.fau_home_wb_valid && env.vif.fau_home_wb.line == line) begin
+        seen = 1;
+        return;
+      end
+      env.cycles(1);
+    end
+  endtask
+
+  function longint last_response(tb_op ops[$], line_t line);
+    longint last = -1;
+    foreach (ops[i]) if (ops[i].line == line && ops[i].rsp_cycle > last) last = ops[i].rsp_cycle;
+    return last;
+  endfunction
+
+  // eight lines of a set with queued ops and a ninth waiting for a way
+  task evict_last_op();
+    int close_evictions = 0;
+    longint closest = 1000000;
+    start();
+    for (int round = 0; round < 48; round++) begin
+      int set = round;
+      tb_op ops[$];
+      longint round_start = tb_report::cycle;
+      for (int k = 0; k < 9; k++) begin
+        int count = 1 + (k + round) % 4;
+        for (int n = 0; n < count; n++) begin
+          ops.push_back(env.make(
+                        k * 4 + n,
+                        OP_ADD,
+                        (n % 2) != 0 ? SZ_W : SZ_D,
+                        {
+                          set_line(set, k), 6'(8 * ((k + n) % 8))
+                        },
+                        {
+                          64'd0, rand64()
+                        }
+                        ));
+        end
+      end
+      send_all(ops);
+      wait_all(ops, 5000);
+      env.cycles(50);
+      for (int k = 0; k < 8; k++) begin
+        line_t line = set_line(set, k);
+        if (env.home.line_out_first.exists(
+                line
+            ) && env.home.line_out_first[line] > round_start) begin
+          longint gap = env.home.line_out_first[line] - last_response(ops, line);
+          if (gap < closest) closest = gap;
+          if (gap <= 8) close_evictions++;
+        end
+      end
+    end
+    $display("INFO  %0d victims written back within 8 cycles of their last response, closest %0d",
+             close_evictions, closest);
+    if (close_evictions < 4)
+      tb_report::error($sformatf(
+                       "only %0d victims chosen right behind their last op", close_evictions));
+    env.drain();
+  endtask
+
+  // sixteen lines of one set with long queues
+  task wait_way_all_pinned();
+    longint corner_cycles = 0;
+    start();
+    for (int round = 0; round < 6; round++) begin
+      int set = 40 + round;
+      tb_op ops[$];
+      longint deadline;
+      for (int n = 0; n < 7; n++) begin
+        for (int k = 0; k < 16; k++) begin
+          ops.push_back(env.make(
+                        k, OP_ADD, SZ_D, {set_line(set, k), 6'(8 * (n % 8))}, {64'd0, rand64()}));
+        end
+      end
+      send_all(ops);
+      deadline = tb_report::cycle + 20000;
+      while (tb_report::cycle < deadline) begin
+        int busy_held = 0;
+        int waiting = 0;
+        bit all_done = 1;
+        for (int k = 0; k < 16; k++) begin
+          line_t line = set_line(set, k);
+          bit pending = 0;
+          foreach (ops[i]) if (ops[i].line == line && ops[i].sent && !ops[i].responded) pending = 1;
+          foreach (ops[i]) if (!ops[i].responded) all_done = 0;
+          if (pending && env.home.lines.exists(
+                  line
+              ) && env.home.lines[line].state != home_model::HOME)
+            busy_held++;
+          else if (pending && !(env.home.lines.exists(line) && env.home.lines[line].req_pending))
+            waiting++;
+        end
+        if (busy_held == NUM_WAYS && waiting > 0) corner_cycles++;
+        if (all_done) break;
+        env.cycles(1);
+      end
+      wait_all(ops, 100);
+    end
+    $display("INFO  %0d cycles with every way held by a busy line and another line waiting",
+             corner_cycles);
+    if (corner_cycles == 0) tb_report::error("never saw every way of the set held by busy lines");
+    env.drain();
+  endtask
+
+  task setup_passthru(int n, bit [47:0] base);
+    env.set_region(n, base, base + 48'hffff, MODE_PASSTHRU);
+    env.apply(16'(1 << n));
+  endtask
+
+  // snoop of a PASSTHRU line whose write-back the home holds
+  task snoop_in_release();
+    bit [47:0] base = 48'h0000_9200_0000;
+    int corner_rounds = 0;
+    start();
+    setup_passthru(1, base);
+    for (int round = 0; round < 32; round++) begin
+      line_t line = line_t'(base >> 6) + line_t'(round * 3);
+      tb_op ops[$];
+      longint misses = env.home.held_misses;
+      bit held_during_snoop = 0;
+      for (int n = 0; n <= round % 3; n++)
+      ops.push_back(env.make(n, OP_ADD, SZ_D, {line, 6'(16 * n)}, {64'd0, rand64()}));
+      env.home.wb_hold = 1;
+      send_all(ops);
+      wait_all(ops, 3000);
+      env.cycles(round % 6);
+      if (held(line)) env.home.force_queue.push_back(line);
+      for (int i = 0; i < 24; i++) begin
+        env.cycles(1);
+        if (env.home.snp_out && env.vif.fau_home_wb_valid && env.vif.fau_home_wb.line == line)
+          held_during_snoop = 1;
+      end
+      env.home.wb_hold = 0;
+      wait_snoop_idle();
+      env.cycles(20);
+      if (held_during_snoop && env.home.held_misses > misses) corner_rounds++;
+      if (held(line))
+        tb_report::error($sformatf("PASSTHRU line %h still held after its release", line));
+    end
+    $display("INFO  %0d snoops answered miss while the write-back was held", corner_rounds);
+    if (corner_rounds < 8)
+      tb_report::error($sformatf("only %0d snoops met a line in release", corner_rounds));
+    env.drain();
+  endtask
+
+  // snoop of a victim while the home refuses ReadOwn
+  task snoop_evicting_blocked();
+    int corner_rounds = 0;
+    start();
+    for (int round = 0; round < 16; round++) begin
+      int set = 16 + round;
+      tb_op o;
+      longint readowns;
+      longint deadline;
+      bit found = 0;
+      bit taken;
+      line_t victim;
+      for (int k = 0; k < 8; k++) touch(set_line(set, k));
+      env.cycles(20);
+      readowns = env.home.readowns;
+
+      // hold the victim's first beat so that the snoop finds it EVICTING
+      env.home.req_hold = 1;
+      env.home.wb_hold = 1;
+      o = env.make(1, OP_ADD, SZ_D, {set_line(set, 8), 6'd0}, 1);
+      env.issue(o);
+      deadline = tb_report::cycle + 200;
+      while (!found && tb_report::cycle < deadline) begin
+        env.cycles(1);
+        for (int k = 0; k < 8; k++) begin
+          if (env.vif.fau_home_wb_valid && env.vif.fau_home_wb.line == set_line(set, k)) begin
+            found  = 1;
+            victim = set_line(set, k);
+          end
+        end
+      end
+      if (!found)
+        tb_report::error($sformatf("round %0d: no victim written back while ReadOwn was held", round
+                         ));
+      else env.home.force_queue.push_back(victim);
+      env.cycles(2 + round % 8);
+      taken = env.home.snp_out;
+      env.home.wb_hold = 0;
+      deadline = tb_report::cycle + 300;
+      while (!snoop_idle() && tb_report::cycle < deadline) env.cycles(1);
+      if (!snoop_idle())
+        tb_report::error($sformatf(
+                         "round %0d: snoop of the victim waits for the held ReadOwn", round));
+      if (taken && !o.responded && env.home.readowns == readowns) corner_rounds++;
+      env.home.req_hold = 0;
+      wait_answer(o);
+      wait_snoop_idle();
+    end
+    $display("INFO  %0d snoops taken while the victim was evicting and ReadOwn was held",
+             corner_rounds);
+    if (corner_rounds < 12)
+      tb_report::error($sformatf("only %0d snoops met an evicting victim", corner_rounds));
+    env.drain();
+  endtask
+
+  // CompAcks owed while the home refuses ReadOwn
+  task compack_blocked_readown();
+    tb_op first[$];
+    tb_op second[$];
+    longint base;
+    longint deadline;
+    start();
+    base = env.home.readowns;
+    for (int i = 0; i < 40; i++)
+      first.push_back(env.make(i, OP_ADD, SZ_D, {owned_line(1000 + i), 6'd0}, 1));
+    send_all(first);
+    deadline = tb_report::cycle + 2000;
+    while (env.home.readowns < base + 40 && tb_report::cycle < deadline) env.cycles(1);
+    env.home.req_hold = 1;
+    for (int i = 0; i < 40; i++)
+      second.push_back(env.make(64 + i, OP_ADD, SZ_D, {owned_line(2000 + i), 6'd0}, 1));
+    send_all(second);
+    env.cycles(2000);
+    foreach (first[i])
+      if (!first[i].responded)
+        tb_report::error($sformatf("%s: unanswered while ReadOwn was refused", first[i].describe()
+                         ));
+    $display("INFO  %0d CompAcks accepted while a ReadOwn was refused",
+             env.home.acks_while_req_blocked);
+    if (env.home.acks_while_req_blocked < 20) begin
+      tb_report::error($sformatf(
+                       "only %0d CompAcks met a refused ReadOwn", env.home.acks_while_req_blocked));
+    end
+    env.home.req_hold = 0;
+    wait_all(second, 5000);
+    env.drain();
+  endtask
+
+  task timed_snoop(line_t line, output longint latency);
+    latency = -1;
+    if (!held(line)) begin
+      tb_report::error($sformatf("line %h not held for its snoop", line));
+      return;
+    end
+    env.home.force_queue.push_back(line);
+    env.cycles(1);
+    wait_snoop_idle();
+    latency = env.home.last_snoop_latency;
+  endtask
+
+  // 63 line table entries in FILL, then snoops of idle lines
+  task reserved_entry_fill();
+    start();
+    for (int round = 0; round < 2; round++) begin
+      line_t first_line = owned_line(3000 + 2 * round);
+      line_t second_line = owned_line(3001 + 2 * round);
+      tb_op fills[$];
+      tb_op late;
+      longint latency;
+      int waiting = 0;
+      cfg.fill_latency = 60;
+      touch(first_line);
+      touch(second_line);
+      env.cycles(20);
+      cfg.fill_latency = 1500;
+      for (int i = 0; i < 63; i++)
+      fills.push_back(env.make(i, OP_ADD, SZ_D, {owned_line(4000 + 64 * round + i), 6'd0}, 1));
+      send_all(fills);
+      env.cycles(200);
+      foreach (fills[i]) if (fills[i].sent && !fills[i].responded) waiting++;
+      if (waiting != 63 || env.home.trk_line.num() != NUM_TRACKERS) begin
+        tb_report::error($sformatf(
+                         "%0d lines waiting for fills and %0d trackers busy at the snoop",
+                         waiting,
+                         env.home.trk_line.num()
+                         ));
+      end
+
+      env.home.force_queue.push_back(first_line);
+      env.cycles(1 + 2 * round);
+      late = env.make(100, OP_ADD, SZ_D, {first_line, 6'd8}, 1);
+      env.issue(late);
+      wait_snoop_idle();
+      latency = env.home.last_snoop_latency;
+      $display("INFO  round %0d: snoop with a request behind it answered in %0d cycles", round,
+               latency);
+      if (latency > 32)
+        tb_report::error($sformatf("snoop of an idle line answered after %0d cycles", latency));
+      if (late.send_cycle > env.home.snp_start + latency)
+        tb_report::error("request reached the unit after the snoop answer");
+
+      timed_snoop(second_line, latency);
+      $display("INFO  round %0d: next snoop answered in %0d cycles", round, latency);
+      if (latency > 32)
+        tb_report::error($sformatf("snoop after a queued request answered after %0d cycles", latency
+                         ));
+      fills.push_back(late);
+      wait_all(fills, 8000);
+    end
+    cfg.fill_latency = 60;
+    env.drain();
+  endtask
+
+  // snoop of an idle line and requests to it a few cycles apart
+  task snoop_then_request();
+    int crossed = 0;
+    int round = 0;
+    start();
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int offset = -1; offset <= 3; offset++) begin
+        for (int repeat_index = 0; repeat_index < 4; repeat_index++) begin
+          line_t line = owned_line(5000 + round);
+          tb_op ops[$];
+          longint hits = env.home.hit_snoops;
+          longint answer;
+          round++;
+          touch(line);
+          env.cycles(repeat_index);
+          case (kind)
+            0: ops.push_back(env.make(7, OP_ADD, SZ_D, {line, 6'd8}, {64'd0, rand64()}));
+            1: ops.push_back(env.make(7, OP_ADD, SZ_D, {line, 6'd8}, {64'd0, rand64()}, 0, 1));
+            default: begin
+              ops.push_back(env.make(7, OP_ADD, SZ_D, {line, 6'd8}, {64'd0, rand64()}, 0, 1));
+              ops.push_back(env.make(7, OP_ADD, SZ_D, {line, 6'd8}, {64'd0, rand64()}));
+              ops.push_back(env.make(7, OP_ADD, SZ_W, {line, 6'd16}, {64'd0, rand64()}, 0, 1));
+            end
+          endcase
+          if (offset < 0) begin
+            send_all(ops);
+            env.cycles(1);
+            env.home.force_queue.push_back(line);
+          end else begin
+            env.home.force_queue.push_back(line);
+            env.cycles(offset);
+            send_all(ops);
+          end
+          env.cycles(1);
+          wait_snoop_idle();
+          answer = env.home.snp_start + env.home.last_snoop_latency;
+          wait_all(ops, 3000);
+          if (env.home.hit_snoops > hits && ops[0].send_cycle >= env.home.snp_start && ops[0].send_cycle <= answer)
+            crossed++;
+        end
+      end
+    end
+    $display("INFO  %0d of %0d requests reached the unit during a snoop hit", crossed, round);
+    if (crossed < 20)
+      tb_report::error($sformatf("only %0d requests met a snoop in flight", crossed));
+    env.drain();
+  endtask
+
+  // eviction and re-request while the home's snoop of the line is unanswered
+  task snoop_crossing_writeback();
+    int crossed = 0;
+    start();
+    cfg.fill_latency = 4;
+    for (int round = 0; round < 16; round++) begin
+      int set = 32 + round;
+      line_t victim = set_line(set, 0);
+      tb_op ops[$];
+      bit seen;
+      longint deferred_before = env.home.fills_deferred;
+      for (int k = 0; k < 8; k++) touch(set_line(set, k));
+      env.cycles(20);
+      ops.push_back(env.make(1, OP_ADD, SZ_D, {set_line(set, 8), 6'd0}, 1));
+      send_all(ops);
+      env.cycles(1 + round % 3);
+      ops.push_back(env.make(2, OP_ADD, SZ_D, {victim, 6'd8}, 1));
+      env.issue(ops[1]);
+      wait_wb_valid(victim, 400, seen);
+      if (seen && held(victim)) begin
+        env.home.wb_hold = 1;
+        env.home.snprsp_hold = 1;
+        env.home.force_queue.push_back(victim);
+        env.cycles(3);
+        env.home.wb_hold = 0;
+        env.cycles(8);
+        env.home.snprsp_hold = 0;
+      end
+      wait_snoop_idle();
+      wait_all(ops, 3000);
+      if (env.home.fills_deferred > deferred_before) crossed++;
+    end
+    cfg.fill_latency = 60;
+    $display("INFO  %0d rounds held a grant behind an unanswered snoop", crossed);
+    if (crossed < 4)
+      tb_report::error($sformatf("only %0d snoops crossed a write-back and a re-request", crossed));
+    env.drain();
+  endtask
+
+  // snoops to rows in the bank of a hot counter
+  task hot_row_bank();
+    traffic_profile hot = new();
+    traffic_profile other = new();
+    longint worst = 0;
+    start();
+    hot.lines.push_back(owned_line(6000));
+    hot.words = 1;
+    hot.word_pct = 0;
+    for (int j = 1; j < 16; j++) other.lines.push_back(owned_line(6000 + 2 * j));
+    other.words = 1;
+    other.word_pct = 0;
+    foreach (other.lines[j]) touch(other.lines[j]);
+    env.record_times = 1;
+    env.add_requesters(32, 320, 4, hot);
+    env.add_requesters(8, 60, 2, other, 100);
+    env.cycles(600);
+    for (int n = 0; n < 12; n++) begin
+      line_t  line = other.lines[(n*7)%other.lines.size()];
+      longint latency;
+      longint hot_answers = 0;
+      longint window_start;
+      if (!held(line)) begin
+        env.cycles(50);
+        continue;
+      end
+      timed_snoop(line, latency);
+      window_start = env.home.snp_start - 40;
+      foreach (env.rsp_times[i]) begin
+        if (env.rsp_times[i] >= window_start && env.rsp_times[i] <= env.home.snp_start + latency)
+          hot_answers++;
+      end
+      if (latency > worst) worst = latency;
+      if (2 * hot_answers < latency + 40) begin
+        tb_report::error($sformatf(
+                         "only %0d answers around a %0d-cycle snoop, the hot row was not busy",
+                         hot_answers,
+                         latency
+                         ));
+      end
+      env.cycles(100);
+    end
+    $display("INFO  worst snoop latency next to the hot row %0d", worst);
+    if (worst == 0) tb_report::error("no snoop met the hot row");
+    if (worst > 24)
+      tb_report::error($sformatf(
+                       "snoop answered after %0d cycles next to a hot row, limit 24", worst));
+    env.wait_traffic();
+    env.drain();
+  endtask
+
+  // response credits withheld with traffic in flight
+  task egress_no_credit();
+    traffic_profile p = lines_profile(128, 3);
+    longint deadline;
+    longint stalled_at;
+    int in_flight = 0;
+    p.opcodes = 16'h03ff;
+    p.nr_pct  = 20;
+    start();
+    cfg.rsp_credit_pct = 0;
+    env.add_requesters(32, 40, 8, p);
+    deadline = tb_report::cycle + 5000;
+    while (env.rsp_grants > 0 && tb_report::cycle < deadline) env.cycles(1);
+    if (env.rsp_grants > 0) tb_report::error("response credits never ran out");
+    stalled_at = env.responses;
+    env.cycles(3000);
+    foreach (env.outstanding[k]) if (env.outstanding[k].sent) in_flight++;
+    $display("INFO  %0d requests waiting for response credits", in_flight);
+    if (in_flight < 100)
+      tb_report::error($sformatf("only %0d requests in flight without credits", in_flight));
+    if (env.responses != stalled_at) tb_report::error("responses sent without credits");
+    cfg.rsp_credit_pct = 100;
+    env.drain();
+  endtask
+
+  // one test that meets every response status
+  task every_error_status();
+    bit [47:0] good = 48'h8000_5100;
+    bit [47:0] word = 48'h8000_5200;
+    tb_op checks[$];
+    fau_status_e wanted[$];
+    tb_op probe;
+    tb_op waiter;
+    tb_op writer;
+    tb_op extra;
+    tb_op ops[$];
+    bit seen[fau_status_e];
+    fau_status_e all[$] = '{
+        ST_OK,
+        ST_RECHECK,
+        ST_TIMEOUT,
+        ST_RETRY,
+        ST_ABORTED,
+        ST_ERR_ALIGN,
+        ST_ERR_REGION,
+        ST_ERR_OPCODE,
+        ST_ERR_BARRIER
+    };
+    start();
+
+    // checks in order
+    checks.push_back(env.make(3, OP_ADD, SZ_D, good, 5));
+    wanted.push_back(ST_OK);
+    checks.push_back(env.make(3, OP_ADD, SZ_D, good + 48'd4));
+    wanted.push_back(ST_ERR_ALIGN);
+    checks.push_back(env.make(3, OP_ADD, SZ_D, 48'h0000_a000_0000));
+    wanted.push_back(ST_ERR_REGION);
+    checks.push_back(env.make(3, fau_op_e'(4'd13), SZ_D, good));
+    wanted.push_back(ST_ERR_OPCODE);
+    checks.push_back(env.make(3, OP_ADD, SZ_D, 48'h0000_a000_0003));
+    wanted.push_back(ST_ERR_ALIGN);
+    checks.push_back(env.make(3, OP_BARRIER, SZ_D, 0, 0, 0, 0, barrier_aux(20, 0)));
+    wanted.push_back(ST_ERR_BARRIER);
+    checks.push_back(env.make(3, OP_BARRIER, SZ_D, 0, 0, 0, 0, barrier_aux(21, 300)));
+    wanted.push_back(ST_ERR_BARRIER);
+    foreach (checks[i]) begin
+      send_wait(checks[i]);
+      seen[checks[i].rsp_status] = 1;
+      if (checks[i].rsp_status != wanted[i]) begin
+        tb_report::error(
+            $sformatf(
+            "%s: status %0d, expected %0d", checks[i].describe(), checks[i].rsp_status, wanted[i]));
+      end
+    end
+
+    // waiters
+    probe = env.make(1, OP_ADD, SZ_D, word, 0);
+    send_wait(probe);
+    waiter = env.make(2, OP_WAITNE, SZ_D, word, probe.rsp_data, 0, 0, 200);
+    send_wait(waiter);
+    seen[waiter.rsp_status] = 1;
+    if (waiter.rsp_status != ST_TIMEOUT)
+      tb_report::error($sformatf("WAITNE with time-out answered %0d", waiter.rsp_status));
+    waiter = env.make(2, OP_WAITNE, SZ_D, word, probe.rsp_data, 0, 0, 0);
+    env.issue(waiter);
+    env.cycles(200);
+    wait_held(word[47:6]);
+    env.home.force_queue.push_back(word[47:6]);
+    wait_answer(waiter);
+    seen[waiter.rsp_status] = 1;
+    if (waiter.rsp_status != ST_RECHECK)
+      tb_report::error($sformatf("WAITNE on a snooped line answered %0d", waiter.rsp_status));
+
+    // barrier reset
+    for (int i = 0; i < 3; i++)
+      ops.push_back(env.make(i, OP_BARRIER, SZ_W, 0, 0, 0, 0, barrier_aux(21, 8)));
+    send_all(ops);
+    env.cycles(200);
+    env.write_reg(12'h00c, 32'd21);
+    wait_all(ops, 2000);
+    foreach (ops[i]) begin
+      seen[ops[i].rsp_status] = 1;
+      if (ops[i].rsp_status != ST_ABORTED)
+        tb_report::error($sformatf("reset barrier arrival answered %0d", ops[i].rsp_status));
+    end
+
+    // full wait table
+    probe = env.make(1, OP_ADD, SZ_D, word, 0);
+    send_wait(probe);
+    ops.delete();
+    for (int i = 0; i < NUM_WAITERS; i++)
+      ops.push_back(env.make(i % 64, OP_WAITNE, SZ_D, word, probe.rsp_data, 0, 0, 0));
+    send_all(ops);
+    env.cycles(3000);
+    extra = env.make(100, OP_WAITNE, SZ_D, word, probe.rsp_data, 0, 0, 0);
+    send_wait(extra);
+    seen[extra.rsp_status] = 1;
+    if (extra.rsp_status != ST_RETRY)
+      tb_report::error($sformatf("WAITNE in a full wait table answered %0d", extra.rsp_status));
+    writer = env.make(101, OP_SWAP, SZ_D, word, probe.rsp_data + 128'd1);
+    send_wait(writer);
+    wait_all(ops, 5000);
+    foreach (ops[i])
+      if (ops[i].rsp_status != ST_OK)
+        tb_report::error($sformatf("woken waiter answered %0d", ops[i].rsp_status));
+
+    foreach (all[i])
+      if (!seen.exists(all[i])) tb_report::error($sformatf("status %0d never seen", all[i]));
+    env.drain();
+  endtask
+
+  // a parked waiter whose line is evicted by set-conflict traffic
+  task waitne_evict();
+    traffic_profile p = new();
+    line_t line = set_line(24, 0);
+    tb_op probe;
+    tb_op waiter;
+    longint deadline;
+    int outs;
+    start();
+    probe = env.make(1, OP_ADD, SZ_D, {line, 6'd16}, 0);
+    send_wait(probe);
+    waiter = env.make(2, OP_WAITNE, SZ_D, {line, 6'd16}, probe.rsp_data, 0, 0, 0);
+    env.issue(waiter);
+    env.cycles(200);
+    if (waiter.responded)
+      tb_report::error($sformatf("WAITNE on an equal word answered %0d at once", waiter.rsp_status
+                       ));
+    outs = env.home.line_out_count.exists(line) ? env.home.line_out_count[line] : 0;
+    for (int k = 1; k <= 16; k++) p.lines.push_back(set_line(24, k));
+    p.words = 2;
+    env.add_requesters(16, 200, 6, p, 10);
+    deadline = tb_report::cycle + 20000;
+    while (!waiter.responded && tb_report::cycle < deadline) env.cycles(1);
+    if (!waiter.responded)
+      tb_report::error("parked WAITNE never answered while its line was evicted");
+    else if (waiter.rsp_status != ST_RECHECK)
+      tb_report::error($sformatf("WAITNE on an evicted line answered %0d", waiter.rsp_status));
+    if (!env.home.line_out_count.exists(line) || env.home.line_out_count[line] == outs) begin
+      tb_report::error("the watched line was never evicted");
+    end
+    env.wait_traffic();
+    env.drain();
+  endtask
+
+  // a producer's ADD.NR to a watched line wakes its waiter
+  task merge_watched();
+    start();
+    for (int round = 0; round < 12; round++) begin
+      bit [47:0] addr = {owned_line(7100 + round), 6'd24};
+      bit [127:0] addend = {64'd0, rand64()} | 128'd1;
+      tb_op probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+      tb_op waiter;
+      tb_op producer;
+      send_wait(probe);
+      wait_held(addr[47:6]);
+      waiter = env.make(2, OP_WAITNE, SZ_D, addr, probe.rsp_data, 0, 0, 0);
+      env.issue(waiter);
+      env.cycles(round < 4 ? 100 : round % 4);
+      if (round < 4 && waiter.responded)
+        tb_report::error("WAITNE on an equal word answered at once");
+      producer = env.make(3, OP_ADD, SZ_D, addr, addend, 0, 1);
+      send_wait(producer);
+      wait_answer(waiter);
+      if (waiter.rsp_status != ST_OK || waiter.rsp_data != ((probe.rsp_data + addend) & size_mask(
+              SZ_D
+          ))) begin
+        tb_report::error($sformatf(
+                         "round %0d: waiter answered %0d data %h, expected OK %h",
+                         round,
+                         waiter.rsp_status,
+                         waiter.rsp_data,
+                         (probe.rsp_data + addend) & size_mask(
+                             SZ_D
+                         )
+                         ));
+      end
+    end
+    env.drain();
+  endtask
+
+  // AMOADD, ADD.NR and AMOADD back to back on a line with a partial
+  task merge_in_alu();
+    start();
+    for (int round = 0; round < 24; round++) begin
+      bit [47:0] addr = {owned_line(7200 + round), 6'd32};
+      bit [127:0] add[4];
+      tb_op ops[4];
+      tb_op probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+      bit [127:0] value;
+      send_wait(probe);
+      wait_held(addr[47:6]);
+      foreach (add[i]) add[i] = {64'd0, rand64()};
+      ops[0] = env.make(5, OP_ADD, SZ_D, addr, add[0], 0, 1);
+      send_wait(ops[0]);
+      env.cycles(5);
+      ops[1] = env.make(5, OP_ADD, SZ_D, addr, add[1]);
+      ops[2] = env.make(5, OP_ADD, SZ_D, addr, add[2], 0, 1);
+      ops[3] = env.make(5, OP_ADD, SZ_D, addr, add[3]);
+      env.issue(ops[1]);
+      env.cycles(round % 3);
+      env.issue(ops[2]);
+      env.cycles(round / 3 % 3);
+      env.issue(ops[3]);
+      for (int i = 1; i < 4; i++) wait_answer(ops[i]);
+      value = (probe.rsp_data + add[0]) & size_mask(SZ_D);
+      if (ops[1].rsp_data != value)
+        tb_report::error(
+            $sformatf(
+            "round %0d: first AMOADD returned %h, expected %h", round, ops[1].rsp_data, value));
+      value = (value + add[1] + add[2]) & size_mask(SZ_D);
+      if (ops[3].rsp_data != value)
+        tb_report::error(
+            $sformatf(
+            "round %0d: second AMOADD returned %h, expected %h", round, ops[3].rsp_data, value));
+    end
+    env.drain();
+  endtask
+
+  // region change to OWNED while a PASSTHRU line waits for its write-back
+  task apply_during_release();
+    bit [47:0] base = 48'h0000_9300_0000;
+    int corner_rounds = 0;
+    start();
+    setup_passthru(1, base);
+    for (int round = 0; round < 6; round++) begin
+      line_t line = line_t'(base >> 6) + line_t'(round * 5);
+      bit [127:0] add[3];
+      tb_op first;
+      tb_op merged;
+      tb_op check;
+      bit seen;
+      foreach (add[i]) add[i] = {64'd0, rand64()};
+      env.home.wb_hold = 1;
+      first = env.make(1, OP_ADD, SZ_D, {line, 6'd0}, add[0]);
+      send_wait(first);
+      wait_wb_valid(line, 200, seen);
+      env.set_region(1, base, base + 48'hffff, MODE_OWNED);
+      apply_done = 0;
+      fork
+        begin
+          env.apply(16'h0002);
+          apply_done = 1;
+        end
+      join_none
+      env.cycles(20);
+      merged = env.make(2, OP_ADD, SZ_D, {line, 6'd0}, add[1], 0, 1);
+      env.issue(merged);
+      env.cycles(100);
+      if (seen && env.vif.fau_home_wb_valid && env.vif.fau_home_wb.line == line) corner_rounds++;
+      env.home.wb_hold = 0;
+      while (!apply_done) env.cycles(1);
+      wait_answer(merged);
+      check = env.make(3, OP_ADD, SZ_D, {line, 6'd0}, add[2]);
+      send_wait(check);
+      if (check.rsp_data != ((first.rsp_data + add[0] + add[1]) & size_mask(SZ_D))) begin
+        tb_report::error(
+            $sformatf("round %0d: ADD.NR behind the release lost, read %h", round, check.rsp_data));
+      end
+      env.set_region(1, base, base + 48'hffff, MODE_PASSTHRU);
+      env.apply(16'h0002);
+      env.cycles(50);
+    end
+    $display("INFO  %0d applies met a held write-back", corner_rounds);
+    if (corner_rounds < 4)
+      tb_report::error($sformatf("only %0d applies met a line in release", corner_rounds));
+    env.drain();
+  endtask
+
+  // the last arrival of a generation and a barrier reset a few cycles apart
+  task barrier_reset_release();
+    int completed = 0;
+    int aborted = 0;
+    int close_rounds = 0;
+    start();
+    for (int round = 0; round < 16; round++) begin
+      tb_op parked[$];
+      tb_op last;
+      longint reset_cycle;
+      int ok_count = 0;
+      for (int i = 0; i < 63; i++)
+      parked.push_back(env.make(i, OP_BARRIER, SZ_W, 0, 0, 0, 0, barrier_aux(30, 64)));
+      send_all(parked);
+      env.cycles(300);
+      last = env.make(63, OP_BARRIER, SZ_W, 0, 0, 0, 0, barrier_aux(30, 64));
+      reset_done = 0;
+      if ((round % 2) != 0) begin
+        env.issue(last);
+        env.cycles(round / 2);
+      end
+      fork
+        begin
+          env.write_reg(12'h00c, 32'd30);
+          reset_done = 1;
+        end
+      join_none
+      if ((round % 2) == 0) begin
+        env.cycles(round / 2);
+        env.issue(last);
+      end
+      while (!reset_done) env.cycles(1);
+      reset_cycle = tb_report::cycle;
+      wait_all(parked, 3000);
+      env.cycles(50);
+      if (last.send_cycle >= reset_cycle - 8 && last.send_cycle <= reset_cycle + 1) close_rounds++;
+      foreach (parked[i]) if (parked[i].rsp_status == ST_OK) ok_count++;
+      if (ok_count == 63) begin
+        completed++;
+        if (!last.responded || last.rsp_status != ST_OK || last.rsp_data != 0) begin
+          tb_report::error($sformatf(
+                           "round %0d: generation completed but the last arrival answered %0d",
+                           round,
+                           last.rsp_status
+                           ));
+        end
+        foreach (parked[i])
+        if (parked[i].rsp_data != 0) tb_report::error("completed generation with a wrong number");
+      end else if (ok_count == 0) begin
+        aborted++;
+        foreach (parked[i])
+        if (parked[i].rsp_status != ST_ABORTED)
+          tb_report::error($sformatf("round %0d: arrival answered %0d", round, parked[i].rsp_status
+                           ));
+        if (last.responded)
+          tb_report::error(
+              $sformatf("round %0d: arrival after the reset answered %0d", round, last.rsp_status));
+        env.write_reg(12'h00c, 32'd30);
+        wait_answer(last);
+        if (last.rsp_status != ST_ABORTED)
+          tb_report::error(
+              $sformatf("round %0d: lone arrival answered %0d on reset", round, last.rsp_status));
+      end else begin
+        tb_report::error($sformatf(
+                         "round %0d: %0d of 63 parked arrivals answered OK", round, ok_count));
+      end
+    end
+    $display(
+        "INFO  %0d generations completed, %0d aborted, %0d last arrivals within a few cycles of the reset",
+        completed, aborted, close_rounds);
+    if (close_rounds < 4 || completed == 0 || aborted == 0) begin
+      tb_report::error($sformatf(
+                       "%0d last arrivals met the reset, %0d completed, %0d aborted",
+                       close_rounds,
+                       completed,
+                       aborted
+                       ));
+    end
+    env.drain();
+  endtask
+
+  // a waiter times out while writes that leave its word equal keep rechecking it
+  task timeout_under_recheck();
+    int timeout = 600;
+    start();
+    for (int round = 0; round < 4; round++) begin
+      bit [47:0] addr = {owned_line(7300 + round), 6'd0};
+      tb_op probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+      tb_op waiter;
+      tb_op writes[$];
+      int close = 0;
+      send_wait(probe);
+      waiter = env.make(2, OP_WAITNE, SZ_D, addr, probe.rsp_data, 0, 0, 32'(timeout));
+      env.issue(waiter);
+      env.cycles(timeout - 100 + 20 * round);
+      while (!waiter.responded && tb_report::cycle < waiter.issue_cycle + longint'(timeout) + 700) begin
+        tb_op o = env.make(10 + writes.size() % 16, OP_SWAP, SZ_D, addr, probe.rsp_data);
+        env.issue(o);
+        writes.push_back(o);
+        env.cycles(2);
+      end
+      wait_answer(waiter);
+      wait_all(writes, 3000);
+      foreach (writes[i])
+      if (writes[i].rsp_cycle + 8 >= waiter.rsp_cycle && writes[i].rsp_cycle <= waiter.rsp_cycle)
+        close++;
+      if (waiter.rsp_status != ST_TIMEOUT)
+        tb_report::error($sformatf("round %0d: waiter answered %0d", round, waiter.rsp_status));
+      else if (waiter.rsp_cycle - waiter.send_cycle < longint'(timeout)
+               || waiter.rsp_cycle - waiter.send_cycle > longint'(timeout) + 612) begin
+        tb_report::error(
+            $sformatf(
+            "round %0d: time-out after %0d cycles", round, waiter.rsp_cycle - waiter.send_cycle));
+      end
+      if (close == 0)
+        tb_report::error($sformatf("round %0d: no write close to the time-out", round));
+      env.cycles(100);
+    end
+    env.drain();
+  endtask
+
+  function int count_of(ref int counts[line_t], input line_t line);
+    return counts.exists(line) ? counts[line] : 0;
+  endfunction
+
+  function bit [127:0] mismatch(line_t line, int offset);
+    bit [127:0] value = env.guess(line, offset, 8);
+    return {64'd0, ~value[63:0]};
+  endfunction
+
+  // a CAS.D that fails owns the line without changing it
+  task failing_cas(line_t line, int offset, int rid, output tb_op cas);
+    cas =
+        env.make(rid, OP_CAS, SZ_D, {line, 6'(offset)}, mismatch(line, offset), {64'd0, rand64()});
+    send_wait(cas);
+    if (cas.responded && cas.rsp_data == cas.flit.payload[127:0]) begin
+      tb_report::error($sformatf("line %h: CAS compare matched, the line was changed", line));
+    end
+  endtask
+
+  task clean_merge(line_t line, int rid, output tb_op add, output bit held_through);
+    tb_op cas;
+    int   outs;
+    failing_cas(line, 0, rid, cas);
+    wait_held(line);
+    outs = count_of(env.home.line_out_count, line);
+
+    // let the line's entry retire first, because an add to a line with an entry never merges
+    env.cycles(20);
+    add = env.make(rid, OP_ADD, SZ_D, {line, 6'd24}, {64'd0, rand64()} | 128'd1, 0, 1);
+    send_wait(add);
+    held_through = count_of(env.home.line_out_count, line) == outs;
+  endtask
+
+  // the first write-back after the last op must be dirty, or clean for the control line
+  function int check_written_back(line_t line, int outs_at_last_op, bit changed);
+    int outs = count_of(env.home.wb_count, line);
+    if (outs == outs_at_last_op) return 0;
+    if (outs > outs_at_last_op + 1 || count_of(env.home.snoop_hit_count, line) > 0) begin
+      tb_report::error($sformatf("line %h left the unit more than once", line));
+    end else if (env.home.wb_dirty_last[line] != changed) begin
+      tb_report::error($sformatf(
+                       "line %h written back with dirty %0d after %s",
+                       line,
+                       env.home.wb_dirty_last[line],
+                       changed ? "a merged add" : "a failing CAS alone"
+                       ));
+    end
+    return 1;
+  endfunction
+
+  // a control line with only a failing CAS is evicted first and must come back clean,
+  // which shows that the merged lines were clean when their adds arrived
+  task clean_merge_set(int set, bit fold);
+    line_t control = set_line(set, 0);
+    line_t merged[$];
+    int outs_at_last[$];
+    tb_op cas;
+    int control_outs;
+    int corners = 0;
+
+    failing_cas(control, 0, 1, cas);
+    wait_held(control);
+    control_outs = count_of(env.home.wb_count, control);
+
+    for (int k = 1; k < 64 && corners < 12; k++) begin
+      line_t line = set_line(set, k);
+      tb_op add;
+      bit held_through;
+      int outs;
+      clean_merge(line, 2 + k % 8, add, held_through);
+      outs = count_of(env.home.line_out_count, line);
+      if (fold) failing_cas(line, 24, 2 + k % 8, cas);
+      if (held_through && count_of(env.home.line_out_count, line) == outs) begin
+        merged.push_back(line);
+        outs_at_last.push_back(count_of(env.home.wb_count, line));
+      end
+      env.cycles(10);
+
+      corners = 0;
+      foreach (merged[i]) if (count_of(env.home.wb_count, merged[i]) > outs_at_last[i]) corners++;
+    end
+
+    corners = 0;
+    foreach (merged[i]) corners += check_written_back(merged[i], outs_at_last[i], 1);
+    tb_report::info($sformatf(
+                    "set %0d: %0d of %0d lines with a merged add written back after it",
+                    set,
+                    corners,
+                    merged.size()
+                    ));
+    if (check_written_back(control, control_outs, 0) == 0)
+      tb_report::error("control line never evicted");
+    if (corners < 12)
+      tb_report::error($sformatf("set %0d: only %0d merged lines written back", set, corners));
+  endtask
+
+  task clean_merge_evict();
+    cfg.snoop_permille = 0;
+    start();
+    clean_merge_set(13, 0);
+    env.drain();
+  endtask
+
+  // the second failing CAS folds the partial into the line before it compares
+  task clean_merge_fold();
+    cfg.snoop_permille = 0;
+    start();
+    clean_merge_set(29, 1);
+    env.drain();
+  endtask
+
+  task clean_merge_snoop();
+    int corners = 0;
+    cfg.snoop_permille = 0;
+    start();
+    for (int round = 0; round < 16; round++) begin
+      line_t line = owned_line(7400 + round);
+      tb_op add;
+      bit held_through;
+      int outs;
+      int hits;
+      clean_merge(line, 1 + round % 4, add, held_through);
+      outs = count_of(env.home.line_out_count, line);
+      hits = count_of(env.home.snoop_hit_count, line);
+      env.cycles(round % 4 * 3);
+      if (!held(line)) begin
+        tb_report::error($sformatf("line %h not held after its merged add", line));
+        continue;
+      end
+      env.home.force_queue.push_back(line);
+      env.cycles(1);
+      wait_snoop_idle();
+      if (!held_through) tb_report::error($sformatf("line %h left the unit before its add", line));
+      else if (count_of(
+              env.home.snoop_hit_count, line
+          ) != hits + 1 || count_of(
+              env.home.line_out_count, line
+          ) != outs + 1) begin
+        tb_report::error($sformatf("line %h did not leave by one snoop hit after its add", line));
+      end else begin
+        corners++;
+      end
+    end
+    tb_report::info($sformatf("%0d lines snooped right after a merged add", corners));
+    env.drain();
+  endtask
+
+  task run(string name);
+    case (name)
+      "directed_amoadd":          directed_amoadd();
+      "rand_amoadd_few_lines":    rand_amoadd_few_lines();
+      "rand_amoadd_many_lines":   rand_amoadd_many_lines();
+      "rand_all_ops":             rand_all_ops();
+      "rand_init":                rand_init();
+      "rand_set_conflict":        rand_set_conflict();
+      "cas_q_upper_fail":         cas_q_upper_fail();
+      "errors":                   errors();
+      "backpressure":             backpressure();
+      "reset_mid_traffic":        reset_mid_traffic();
+      "snoop_random":             snoop_random();
+      "snoop_during_rerequest":   snoop_during_rerequest();
+      "passthru":                 passthru();
+      "perf_hot_counter":         perf_hot_counter();
+      "perf_random_lines":        perf_random_lines();
+      "perf_snoop_latency":       perf_snoop_latency();
+      "ticket_lock":              ticket_lock();
+      "producer_consumer":        producer_consumer();
+      "barrier":                  barrier();
+      "waitne_write":             waitne_write();
+      "waitne_timeout":           waitne_timeout();
+      "waitne_snoop":             waitne_snoop();
+      "wait_table_full":          wait_table_full();
+      "region_change_in_flight":  region_change_in_flight();
+      "partial_eviction":         partial_eviction();
+      "evict_last_op":            evict_last_op();
+      "snoop_in_release":         snoop_in_release();
+      "snoop_evicting_blocked":   snoop_evicting_blocked();
+      "compack_blocked_readown":  compack_blocked_readown();
+      "reserved_entry_fill":      reserved_entry_fill();
+      "snoop_then_request":       snoop_then_request();
+      "snoop_crossing_writeback": snoop_crossing_writeback();
+      "hot_row_bank":             hot_row_bank();
+      "wait_way_all_pinned":      wait_way_all_pinned();
+      "egress_no_credit":         egress_no_credit();
+      "every_error_status":       every_error_status();
+      "waitne_evict":             waitne_evict();
+      "merge_watched":            merge_watched();
+      "merge_in_alu":             merge_in_alu();
+      "apply_during_release":     apply_during_release();
+      "barrier_reset_release":    barrier_reset_release();
+      "timeout_under_recheck":    timeout_under_recheck();
+      "clean_merge_evict":        clean_merge_evict();
+      "clean_merge_fold":         clean_merge_fold();
+      "clean_merge_snoop":        clean_merge_snoop();
+      default:                    tb_report::error($sformatf("unknown test %s", name));
+    endcase
+  endtask
+endclass
