@@ -19,11 +19,23 @@ requests to one line are serialized. For each line the model keeps the set of
 states that some serialization of the requests seen so far could have
 produced. It knows each requester's own order and timing, but not the order in
 which the fabric merged the requesters. Every returned old value prunes the
-set, and the test fails when the set empties. Fills, write-backs and snoop hits
-bound each period in which the unit held the line. At the end every held line
-is snooped home, and its final contents must be explained by a surviving
-serialization. A candidate set over 8,192 states or a search over 400,000 steps
-is reported as an error, never as a pass.
+set, and the test fails when the set empties. Fills, write-backs and snoop
+hits bound each period in which the unit held the line. At the end every held
+line is snooped home, and its final contents must be explained by a surviving
+serialization. A candidate set over 8,192 states, a search over 400,000 steps
+or more than 600 requests of one line not yet explained is reported as an
+error, never as a pass.
+
+Responses leave in any order, so a request can be answered after a later
+request to the same bytes. An operation that leaves the line unchanged is
+placed at the earliest point where its old value fits, which loses no
+serialization. A state in which an answered operation with an effect is forced
+is replaced by its successor, unless an unanswered request that would leave
+those bytes unchanged may still come first. Where this search finds no
+serialization, the line's events since it last left the unit with no request
+open are replayed with an exact search, which keeps every state that an
+unanswered request could still extend and branches on every move, and only a
+failure of the exact search fails the test.
 
 Outside models
 --------------
@@ -97,6 +109,9 @@ perf_random_lines           random misses over 8,192 lines at 60 and 96 cycles
 perf_snoop_latency          snoop to a line with 64 queued ops, alone and under
                             background traffic, from the snoop's acceptance to
                             its last answer beat
+late_no_effect_answer       a woken waiter that read the word before a later add
+                            and is answered after it, and the reference model
+                            on made-up legal and illegal histories
 ==========================  ===================================================
 
 The unit testbenches (``dv/unit/sched``, ``dv/unit/store``, ``dv/unit/sync``)

@@ -89,11 +89,11 @@ class fau_env;
 
   // value the line probably holds, used only to make CAS hit
   function bit [127:0] guess(line_t line, int offset, int nbytes);
-    if (scoreboard.lines.exists(
-            line
-        ) && scoreboard.lines[line].cands.size() > 0 &&
-            scoreboard.lines[line].cands[0].epoch < scoreboard.lines[line].fill_data.size()) begin
-      return read_operand(scoreboard.lines[line].cands[0].data, offset, nbytes);
+    if (scoreboard.lines.exists(line)) begin
+      line_model model = scoreboard.lines[line];
+      line_cand  latest = model.latest();
+      if (latest != null && latest.epoch < model.fill_data.size())
+        return read_operand(latest.data, offset, nbytes);
     end
     return read_operand(home.memory(line), offset, nbytes);
   endfunction
@@ -482,10 +482,10 @@ class fau_env;
   endtask
 
   function void finish();
-    $display(
-        "INFO  %0d requests, %0d responses, %0d lines checked, %0d snoops, %0d line-outs, at most %0d candidates",
-        next_id, responses, checked_lines, home.snoops_done, home.line_outs,
-        line_model::peak_candidates);
+    $display("INFO  %0d requests, %0d responses, %0d lines checked, %0d snoops, %0d line-outs",
+             next_id, responses, checked_lines, home.snoops_done, home.line_outs);
+    $display("INFO  at most %0d candidates, %0d exact replays", line_model::peak_candidates,
+             line_model::replays);
     if (responses == 0) tb_report::error("no response was checked");
     if (tb_report::errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", tb_report::errors);

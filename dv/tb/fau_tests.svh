@@ -1813,6 +1813,197 @@ class fau_tests;
     env.drain();
   endtask
 
+  // an operation of a made-up history on line 0
+  function tb_op history_op(int id, fau_op_e opcode, fau_size_e size, int offset, bit [127:0] a,
+                            bit [127:0] b, longint issued);
+    tb_op o = env.make(id, opcode, size, 48'(offset), a, b);
+    o.id = id;
+    o.requester = id;
+    o.line = 0;
+    o.offset = offset;
+    o.nbytes = size_bytes(size);
+    o.expected = ST_OK;
+    o.line_op = 1;
+    o.issue_cycle = issued;
+    return o;
+  endfunction
+
+  function void answer(line_model model, tb_op o, longint cycle, bit [127:0] data);
+    o.responded  = 1;
+    o.rsp_cycle  = cycle;
+    o.rsp_status = ST_OK;
+    o.rsp_data   = data;
+    model.response(o);
+  endfunction
+
+  // Histories of one line, each fed to a line model of its own. In the legal ones an
+  // operation is answered after a later one that it precedes.
+  function bit history_accepted(int kind);
+    line_model          model = new(0, cfg);
+    line_data_t         fill = {8{rand64()}};
+    bit         [127:0] low = read_operand(fill, 0, 8);
+    bit         [127:0] word = read_operand(fill, 8, 8);
+    bit         [127:0] other = ~word & size_mask(SZ_D);
+    bit         [127:0] addend = {64'd0, rand64()} | 128'd1;
+    bit         [127:0] sum = (word + addend) & size_mask(SZ_D);
+    line_data_t         after = write_operand(fill, 8, 8, sum);
+    tb_op               ops                                     [3];
+    int                 replays = line_model::replays;
+    string              search;
+
+    model.silent = 1;
+    model.line_in(fill);
+    case (kind)
+      // a waiter or a failing CAS that reads the word before an add
+      0, 1: begin
+        if (kind == 0) ops[0] = history_op(1, OP_WAITNE, SZ_D, 8, other, 0, 10);
+        else ops[0] = history_op(1, OP_CAS, SZ_D, 8, other, addend, 10);
+        ops[1] = history_op(2, OP_ADD, SZ_D, 8, addend, 0, 11);
+        foreach (ops[i]) if (ops[i] != null) model.add_op(ops[i]);
+        answer(model, ops[1], 20, word);
+        answer(model, ops[0], 25, word);
+      end
+      // two adds that cancel out before a third, which only the exact search follows
+      2: begin
+        ops[0] = history_op(1, OP_ADD, SZ_D, 8, other, 0, 10);
+        ops[1] = history_op(2, OP_ADD, SZ_D, 8, (~other + 128'd1) & size_mask(SZ_D), 0, 11);
+        ops[2] = history_op(3, OP_ADD, SZ_D, 8, addend, 0, 12);
+        foreach (ops[i]) model.add_op(ops[i]);
+        answer(model, ops[2], 20, word);
+        answer(model, ops[0], 25, word);
+        answer(model, ops[1], 26, (word + other) & size_mask(SZ_D));
+      end
+      // a swap of the low word, a failing CAS.Q over both words, then an add
+      3: begin
+        ops[0] = history_op(1, OP_SWAP, SZ_D, 0, addend, 0, 10);
+        ops[1] = history_op(2, OP_CAS, SZ_Q, 0, ~{word[63:0], addend[63:0]}, 0, 11);
+        ops[2] = history_op(3, OP_ADD, SZ_D, 8, addend, 0, 12);
+        foreach (ops[i]) model.add_op(ops[i]);
+        answer(model, ops[2], 20, word);
+        answer(model, ops[0], 21, low);
+        answer(model, ops[1], 25, {word[63:0], addend[63:0]});
+        after = write_operand(after, 0, 8, addend);
+      end
+      // a waiter issued after the add was answered reads the word from before it
+      4: begin
+        ops[1] = history_op(2, OP_ADD, SZ_D, 8, addend, 0, 10);
+        model.add_op(ops[1]);
+        answer(model, ops[1], 20, word);
+        ops[0] = history_op(1, OP_WAITNE, SZ_D, 8, other, 0, 21);
+        model.add_op(ops[0]);
+        answer(model, ops[0], 25, word);
+      end
+      // two adds that both read the word before either
+      5: begin
+        ops[0] = history_op(1, OP_ADD, SZ_D, 8, addend, 0, 10);
+        ops[1] = history_op(2, OP_ADD, SZ_D, 8, addend + 128'd1, 0, 11);
+        foreach (ops[i]) if (ops[i] != null) model.add_op(ops[i]);
+        answer(model, ops[1], 20, word);
+        answer(model, ops[0], 25, word);
+      end
+      // legal answers, but the line comes back without the add
+      default: begin
+        ops[0] = history_op(1, OP_CAS, SZ_D, 8, other, addend, 10);
+        ops[1] = history_op(2, OP_ADD, SZ_D, 8, addend, 0, 11);
+        foreach (ops[i]) if (ops[i] != null) model.add_op(ops[i]);
+        answer(model, ops[1], 20, word);
+        answer(model, ops[0], 25, word);
+        after = fill;
+      end
+    endcase
+    model.line_out(after, 30, 31);
+    void'(model.final_check());
+    search = line_model::replays > replays ? "exact" : "fast";
+    if (model.failed) begin
+      tb_report::info($sformatf(
+                      "history %0d rejected by the %s search: %s", kind, search, model.failure));
+    end else begin
+      tb_report::info($sformatf("history %0d accepted by the %s search", kind, search));
+    end
+    return !model.failed;
+  endfunction
+
+  // the reference model on made-up histories, legal and illegal
+  function void check_reference_model();
+    for (int kind = 0; kind < 7; kind++) begin
+      bit legal = kind < 4;
+      if (history_accepted(kind) != legal) begin
+        tb_report::error(
+            $sformatf(
+            "reference model %s history %0d", legal ? "rejected legal" : "accepted illegal", kind));
+      end
+    end
+  endfunction
+
+  // A parked waiter woken by a swap reads the word before a later add and is answered
+  // after it. The check of the reference model comes first.
+  task late_no_effect_answer();
+    int built = 0;
+    int rounds = 0;
+    check_reference_model();
+    start();
+    for (int gap = 6; gap < 14; gap++) begin
+      for (int repeat_index = 0; repeat_index < 3; repeat_index++) begin
+        bit [47:0] addr = {owned_line(7500 + rounds), 6'd8};
+        bit [127:0] fresh = {64'd0, rand64()};
+        bit [127:0] addend = {64'd0, rand64()} | 128'd1;
+        bit [127:0] value;
+        tb_op probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+        tb_op waiter;
+        tb_op swap;
+        tb_op add;
+        rounds++;
+        send_wait(probe);
+        wait_held(addr[47:6]);
+        value  = probe.rsp_data;
+        waiter = env.make(2, OP_WAITNE, SZ_D, addr, value, 0, 0, 0);
+        env.issue(waiter);
+        env.cycles(100);
+        if (waiter.responded) tb_report::error("WAITNE on an equal word answered at once");
+
+        swap = env.make(3, OP_SWAP, SZ_D, addr, fresh);
+        add  = env.make(4, OP_ADD, SZ_D, addr, addend);
+        env.issue(swap);
+        while (!swap.sent) env.cycles(1);
+        env.cycles(gap);
+        env.issue(add);
+        wait_answer(swap);
+        wait_answer(add);
+        wait_answer(waiter);
+        if (swap.rsp_data != value || add.rsp_data != fresh) begin
+          tb_report::error(
+              $sformatf("round %0d: swap read %h, add read %h", rounds, swap.rsp_data, add.rsp_data
+              ));
+        end
+        if (waiter.rsp_status != ST_OK || (waiter.rsp_data != fresh
+            && waiter.rsp_data != ((fresh + addend) & size_mask(
+                SZ_D
+            )))) begin
+          tb_report::error(
+              $sformatf(
+              "round %0d: waiter answered %0d data %h", rounds, waiter.rsp_status, waiter.rsp_data
+              ));
+        end
+        if (waiter.rsp_data == fresh && waiter.rsp_cycle > add.rsp_cycle) built++;
+        tb_report::info($sformatf(
+                        "gap %0d: swap sent %0d, add sent %0d answered %0d, waiter %0d %s",
+                        gap,
+                        swap.send_cycle,
+                        add.send_cycle,
+                        add.rsp_cycle,
+                        waiter.rsp_cycle,
+                        waiter.rsp_data == fresh ? "before" : "after"
+                        ));
+      end
+    end
+    tb_report::info(
+        $sformatf("%0d of %0d waiters read before the add and were answered after it", built, rounds
+        ));
+    if (built < 3)
+      tb_report::error("fewer than three waiters read before the add and was answered after it");
+    env.drain();
+  endtask
+
   task run(string name);
     case (name)
       "directed_amoadd":          directed_amoadd();
@@ -1860,6 +2051,7 @@ class fau_tests;
       "clean_merge_evict":        clean_merge_evict();
       "clean_merge_fold":         clean_merge_fold();
       "clean_merge_snoop":        clean_merge_snoop();
+      "late_no_effect_answer":    late_no_effect_answer();
       default:                    tb_report::error($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -18,6 +18,7 @@ class tb_config;
   int unsigned max_candidates      = 8192;
   int unsigned max_steps           = 400000;
   int unsigned max_late            = 64;
+  int unsigned max_window          = 600;
   bit          trace;
 
   function void read_plusargs();
@@ -32,6 +33,7 @@ class tb_config;
     void'($value$plusargs("WATCHDOG=%d", watchdog));
     void'($value$plusargs("TEST_CYCLES=%d", test_cycles));
     void'($value$plusargs("MAX_LATE=%d", max_late));
+    void'($value$plusargs("MAX_WINDOW=%d", max_window));
     trace = $test$plusargs("TRACE");
   endfunction
 endclass
