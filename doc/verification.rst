@@ -112,6 +112,9 @@ perf_snoop_latency          snoop to a line with 64 queued ops, alone and under
 late_no_effect_answer       a woken waiter that read the word before a later add
                             and is answered after it, and the reference model
                             on made-up legal and illegal histories
+snoop_evicting_no_tracker   snoop of a victim whose write-back the home holds
+                            while every tracker waits for a held fill, answered
+                            miss within 24 cycles
 ==========================  ===================================================
 
 The unit testbenches (``dv/unit/sched``, ``dv/unit/store``, ``dv/unit/sync``)

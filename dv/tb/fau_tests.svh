@@ -2004,55 +2004,167 @@ class fau_tests;
     env.drain();
   endtask
 
+  // snoop of a victim while every tracker waits for a fill that the home holds
+  task snoop_evicting_no_tracker();
+    int     rounds = NUM_SETS - NUM_TRACKERS < 6 ? NUM_SETS - NUM_TRACKERS : 6;
+    int     corner_rounds = 0;
+    longint worst = 0;
+    start();
+    for (int round = 0; round < rounds; round++) begin
+      int     set = NUM_SETS - 1 - round;
+      tb_op   waiting                    [$];
+      tb_op   miss;
+      line_t  victim;
+      bit     found = 0;
+      bit     early;
+      longint deadline;
+      longint asked;
+      longint misses;
+      longint hits;
+      longint latency;
+      int     busy;
+
+      for (int k = 0; k < NUM_WAYS; k++) touch(set_line(set, k));
+      env.cycles(20);
+
+      // every tracker waits for its fill
+      env.home.fill_hold = 1;
+      for (int i = 0; i < NUM_TRACKERS; i++) begin
+        waiting.push_back(env.make(10 + i, OP_ADD, SZ_D, {set_line(i, 20 + round), 6'd0}, 1));
+      end
+      send_all(waiting);
+      deadline = tb_report::cycle + 2000;
+      while (env.home.trk_line.num() < NUM_TRACKERS && tb_report::cycle < deadline) env.cycles(1);
+      busy = env.home.trk_line.num();
+      if (busy != NUM_TRACKERS)
+        tb_report::error($sformatf("round %0d: %0d trackers busy", round, busy));
+
+      // a miss in the full set makes a victim, whose write-back the home holds
+      env.home.wb_hold = 1;
+      miss = env.make(1, OP_ADD, SZ_D, {set_line(set, NUM_WAYS), 6'd0}, 1);
+      env.issue(miss);
+      deadline = tb_report::cycle + 300;
+      while (!found && tb_report::cycle < deadline) begin
+        env.cycles(1);
+        for (int k = 0; k < NUM_WAYS; k++) begin
+          if (env.vif.fau_home_wb_valid && env.vif.fau_home_wb.line == set_line(set, k)) begin
+            found  = 1;
+            victim = set_line(set, k);
+          end
+        end
+      end
+      if (!found) begin
+        tb_report::error($sformatf("round %0d: no victim while every tracker was busy", round));
+        env.home.wb_hold   = 0;
+        env.home.fill_hold = 0;
+        continue;
+      end
+
+      // snoop the victim and let its write-back go a few cycles later
+      misses = env.home.held_misses;
+      hits   = env.home.hit_snoops;
+      asked  = tb_report::cycle;
+      env.home.force_queue.push_back(victim);
+      env.cycles(1);
+      if (env.home.snp_line != victim || env.home.snp_start < asked) begin
+        tb_report::error($sformatf("round %0d: victim %h not snooped", round, victim));
+      end
+      deadline = env.home.snp_start + 2 * round + 7;
+      while (tb_report::cycle < deadline) env.cycles(1);
+      env.home.wb_hold = 0;
+      deadline = env.home.snp_start + 40;
+      while (!snoop_idle() && tb_report::cycle < deadline) env.cycles(1);
+      busy    = env.home.trk_line.num();
+      latency = env.home.last_snoop_latency;
+      early   = env.home.held_misses == misses + 1;
+      if (!snoop_idle()) begin
+        tb_report::error($sformatf("round %0d: snoop of victim %h unanswered", round, victim));
+      end else begin
+        tb_report::info($sformatf(
+                        "round %0d: victim %h answered %s%s in %0d cycles, %0d trackers busy",
+                        round,
+                        victim,
+                        env.home.hit_snoops == hits ? "miss" : "hit",
+                        early ? " before its write-back" : "",
+                        latency,
+                        busy
+                        ));
+        if (latency > worst) worst = latency;
+        if (env.home.hit_snoops != hits) begin
+          tb_report::error($sformatf("round %0d: snoop of victim %h answered hit", round, victim));
+        end
+        if (latency > 24) begin
+          tb_report::error($sformatf("round %0d: snoop answered after %0d cycles", round, latency));
+        end
+        if (early && busy == NUM_TRACKERS && !miss.responded) corner_rounds++;
+      end
+
+      env.home.fill_hold = 0;
+      waiting.push_back(miss);
+      wait_all(waiting, 3000);
+      wait_snoop_idle();
+    end
+    tb_report::info($sformatf(
+                    "%0d of %0d victims answered miss with every tracker busy, worst %0d",
+                    corner_rounds,
+                    rounds,
+                    worst
+                    ));
+    if (corner_rounds < rounds)
+      tb_report::error("not every round met a victim with every tracker busy");
+    env.drain();
+  endtask
+
   task run(string name);
     case (name)
-      "directed_amoadd":          directed_amoadd();
-      "rand_amoadd_few_lines":    rand_amoadd_few_lines();
-      "rand_amoadd_many_lines":   rand_amoadd_many_lines();
-      "rand_all_ops":             rand_all_ops();
-      "rand_init":                rand_init();
-      "rand_set_conflict":        rand_set_conflict();
-      "cas_q_upper_fail":         cas_q_upper_fail();
-      "errors":                   errors();
-      "backpressure":             backpressure();
-      "reset_mid_traffic":        reset_mid_traffic();
-      "snoop_random":             snoop_random();
-      "snoop_during_rerequest":   snoop_during_rerequest();
-      "passthru":                 passthru();
-      "perf_hot_counter":         perf_hot_counter();
-      "perf_random_lines":        perf_random_lines();
-      "perf_snoop_latency":       perf_snoop_latency();
-      "ticket_lock":              ticket_lock();
-      "producer_consumer":        producer_consumer();
-      "barrier":                  barrier();
-      "waitne_write":             waitne_write();
-      "waitne_timeout":           waitne_timeout();
-      "waitne_snoop":             waitne_snoop();
-      "wait_table_full":          wait_table_full();
-      "region_change_in_flight":  region_change_in_flight();
-      "partial_eviction":         partial_eviction();
-      "evict_last_op":            evict_last_op();
-      "snoop_in_release":         snoop_in_release();
-      "snoop_evicting_blocked":   snoop_evicting_blocked();
-      "compack_blocked_readown":  compack_blocked_readown();
-      "reserved_entry_fill":      reserved_entry_fill();
-      "snoop_then_request":       snoop_then_request();
-      "snoop_crossing_writeback": snoop_crossing_writeback();
-      "hot_row_bank":             hot_row_bank();
-      "wait_way_all_pinned":      wait_way_all_pinned();
-      "egress_no_credit":         egress_no_credit();
-      "every_error_status":       every_error_status();
-      "waitne_evict":             waitne_evict();
-      "merge_watched":            merge_watched();
-      "merge_in_alu":             merge_in_alu();
-      "apply_during_release":     apply_during_release();
-      "barrier_reset_release":    barrier_reset_release();
-      "timeout_under_recheck":    timeout_under_recheck();
-      "clean_merge_evict":        clean_merge_evict();
-      "clean_merge_fold":         clean_merge_fold();
-      "clean_merge_snoop":        clean_merge_snoop();
-      "late_no_effect_answer":    late_no_effect_answer();
-      default:                    tb_report::error($sformatf("unknown test %s", name));
+      "directed_amoadd":           directed_amoadd();
+      "rand_amoadd_few_lines":     rand_amoadd_few_lines();
+      "rand_amoadd_many_lines":    rand_amoadd_many_lines();
+      "rand_all_ops":              rand_all_ops();
+      "rand_init":                 rand_init();
+      "rand_set_conflict":         rand_set_conflict();
+      "cas_q_upper_fail":          cas_q_upper_fail();
+      "errors":                    errors();
+      "backpressure":              backpressure();
+      "reset_mid_traffic":         reset_mid_traffic();
+      "snoop_random":              snoop_random();
+      "snoop_during_rerequest":    snoop_during_rerequest();
+      "passthru":                  passthru();
+      "perf_hot_counter":          perf_hot_counter();
+      "perf_random_lines":         perf_random_lines();
+      "perf_snoop_latency":        perf_snoop_latency();
+      "ticket_lock":               ticket_lock();
+      "producer_consumer":         producer_consumer();
+      "barrier":                   barrier();
+      "waitne_write":              waitne_write();
+      "waitne_timeout":            waitne_timeout();
+      "waitne_snoop":              waitne_snoop();
+      "wait_table_full":           wait_table_full();
+      "region_change_in_flight":   region_change_in_flight();
+      "partial_eviction":          partial_eviction();
+      "evict_last_op":             evict_last_op();
+      "snoop_in_release":          snoop_in_release();
+      "snoop_evicting_blocked":    snoop_evicting_blocked();
+      "compack_blocked_readown":   compack_blocked_readown();
+      "reserved_entry_fill":       reserved_entry_fill();
+      "snoop_then_request":        snoop_then_request();
+      "snoop_crossing_writeback":  snoop_crossing_writeback();
+      "hot_row_bank":              hot_row_bank();
+      "wait_way_all_pinned":       wait_way_all_pinned();
+      "egress_no_credit":          egress_no_credit();
+      "every_error_status":        every_error_status();
+      "waitne_evict":              waitne_evict();
+      "merge_watched":             merge_watched();
+      "merge_in_alu":              merge_in_alu();
+      "apply_during_release":      apply_during_release();
+      "barrier_reset_release":     barrier_reset_release();
+      "timeout_under_recheck":     timeout_under_recheck();
+      "clean_merge_evict":         clean_merge_evict();
+      "clean_merge_fold":          clean_merge_fold();
+      "clean_merge_snoop":         clean_merge_snoop();
+      "late_no_effect_answer":     late_no_effect_answer();
+      "snoop_evicting_no_tracker": snoop_evicting_no_tracker();
+      default:                     tb_report::error($sformatf("unknown test %s", name));
     endcase
   endtask
 endclass

@@ -50,6 +50,7 @@ class home_model;
   bit                       req_hold;
   bit                       wb_hold;
   bit                       snprsp_hold;
+  bit                       fill_hold;
 
   longint                   last_snoop_latency               = -1;
   longint                   snoops_done;
@@ -274,7 +275,7 @@ class home_model;
     vif.home_fau_snprsp_ready = snprsp_stall == 0 && !snprsp_hold;
 
     // fill delivery, one fill at a time
-    if (!fill_active) begin
+    if (!fill_active && !fill_hold) begin
       int pick = -1;
       // no grant while a snoop of the line is unanswered
       foreach (fills[i]) begin
