@@ -86,10 +86,10 @@ module fau_agent_chk
   assign fill_take = home_fau_fill_valid && fau_home_fill_ready;
   assign fill_forward = agent_store_fill_valid && store_agent_fill_ready;
   assign fill_tracker = home_fau_fill.trk;
-  assign fill_expected = (fill_tracker < TRK_W'(NUM_TRACKERS)) && outstanding_q[fill_tracker] &&
+  assign fill_expected = (int'(fill_tracker) < NUM_TRACKERS) && outstanding_q[fill_tracker] &&
       (next_beat_q[fill_tracker] == home_fau_fill.beat);
   assign fill_line = tracker_line_q[fill_tracker];
-  assign drop_addr     = (fill_tracker < TRK_W'(NUM_TRACKERS)) && outstanding_q[fill_tracker] ?
+  assign drop_addr     = (int'(fill_tracker) < NUM_TRACKERS) && outstanding_q[fill_tracker] ?
       {fill_line, 6'b0} : '0;
   assign snoop_take = home_fau_snp_valid && fau_home_snp_ready;
   assign snprsp_take = fau_home_snprsp_valid && home_fau_snprsp_ready;
@@ -101,7 +101,7 @@ module fau_agent_chk
       outstanding_q <= '0;
       next_beat_q   <= '0;
     end else begin
-      if (req_take && (fau_home_req.trk < TRK_W'(NUM_TRACKERS))) begin
+      if (req_take && (int'(fau_home_req.trk) < NUM_TRACKERS)) begin
         outstanding_q[fau_home_req.trk] <= 1'b1;
         next_beat_q[fau_home_req.trk]   <= 1'b0;
       end
@@ -131,7 +131,7 @@ module fau_agent_chk
   end
 
   always_ff @(posedge clk) begin
-    if (req_take && (fau_home_req.trk < TRK_W'(NUM_TRACKERS))) begin
+    if (req_take && (int'(fau_home_req.trk) < NUM_TRACKERS)) begin
       tracker_line_q[fau_home_req.trk] <= fau_home_req.line;
       tracker_lte_q[fau_home_req.trk]  <= readown_sent.lte;
       tracker_way_q[fau_home_req.trk]  <= readown_sent.way;
@@ -182,7 +182,7 @@ module fau_agent_chk
 
   a_req_tracker_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fau_home_req_valid |-> fau_home_req.trk < TRK_W'(NUM_TRACKERS));
+    fau_home_req_valid |-> int'(fau_home_req.trk) < NUM_TRACKERS);
 
   a_req_tracker_not_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
