@@ -51,6 +51,7 @@ module fau_store_tb;
     bit                loss_seen;
     bit                watched_any;
     bit                watched_all;
+    bit                decided;
     int unsigned       cycle;
   } outbound_t;
 
@@ -392,6 +393,10 @@ module fau_store_tb;
         check(!(wb_expect[k].loc == i && !wb_expect[k].loss_seen && wb_expect[k].watched_all),
               "install decided victim read-out");
       end
+
+      // lines that left this location before the install take no later watch or loss
+      foreach (wb_expect[k]) if (wb_expect[k].loc == i) wb_expect[k].decided = 1'b1;
+      foreach (snp_expect[k]) if (snp_expect[k].loc == i) snp_expect[k].decided = 1'b1;
       model[i].valid   = 1'b1;
       model[i].evict   = 1'b0;
       model[i].dirty   = 1'b0;
@@ -419,6 +424,7 @@ module fau_store_tb;
           loss_seen: 1'b0,
           watched_any: model[i].watched,
           watched_all: model[i].watched,
+          decided: 1'b0,
           cycle: cycle
       };
       wb_expect.push_back(ob);
@@ -440,14 +446,14 @@ module fau_store_tb;
       i = loc_index(store_sync_loss);
       found = 1'b0;
       foreach (snp_expect[k]) begin
-        if (!found && snp_expect[k].loc == i && !snp_expect[k].loss_seen &&
+        if (!found && snp_expect[k].loc == i && !snp_expect[k].loss_seen && !snp_expect[k].decided &&
             snp_expect[k].watched_any) begin
           snp_expect[k].loss_seen = 1'b1;
           found = 1'b1;
         end
       end
       foreach (wb_expect[k]) begin
-        if (!found && wb_expect[k].loc == i && !wb_expect[k].loss_seen &&
+        if (!found && wb_expect[k].loc == i && !wb_expect[k].loss_seen && !wb_expect[k].decided &&
             wb_expect[k].watched_any) begin
           wb_expect[k].loss_seen = 1'b1;
           found = 1'b1;
@@ -569,16 +575,20 @@ module fau_store_tb;
     if (sync_store_unwatch_valid) begin
       model[loc_index(sync_store_unwatch)].watched = 1'b0;
       foreach (wb_expect[k])
-      if (wb_expect[k].loc == loc_index(sync_store_unwatch)) wb_expect[k].watched_all = 1'b0;
+      if (wb_expect[k].loc == loc_index(sync_store_unwatch) && !wb_expect[k].decided)
+        wb_expect[k].watched_all = 1'b0;
       foreach (snp_expect[k])
-      if (snp_expect[k].loc == loc_index(sync_store_unwatch)) snp_expect[k].watched_all = 1'b0;
+      if (snp_expect[k].loc == loc_index(sync_store_unwatch) && !snp_expect[k].decided)
+        snp_expect[k].watched_all = 1'b0;
     end
     if (alu_store_watch_valid) begin
       model[loc_index(alu_store_watch)].watched = 1'b1;
       foreach (wb_expect[k])
-      if (wb_expect[k].loc == loc_index(alu_store_watch)) wb_expect[k].watched_any = 1'b1;
+      if (wb_expect[k].loc == loc_index(alu_store_watch) && !wb_expect[k].decided)
+        wb_expect[k].watched_any = 1'b1;
       foreach (snp_expect[k])
-      if (snp_expect[k].loc == loc_index(alu_store_watch)) snp_expect[k].watched_any = 1'b1;
+      if (snp_expect[k].loc == loc_index(alu_store_watch) && !snp_expect[k].decided)
+        snp_expect[k].watched_any = 1'b1;
     end
 
     if (store_agent_fill_ready && agent_store_fill_valid) begin
@@ -700,6 +710,7 @@ module fau_store_tb;
             loss_seen: 1'b0,
             watched_any: model[i].watched,
             watched_all: model[i].watched,
+            decided: 1'b0,
             cycle: cycle - 1
         };
         // a release in the deciding cycle queues behind the victim
@@ -890,6 +901,7 @@ module fau_store_tb;
               loss_seen: 1'b0,
               watched_any: model[i].watched,
               watched_all: model[i].watched,
+              decided: 1'b0,
               cycle: cycle
           };
           snp_expect.push_back(ob);
@@ -1055,7 +1067,7 @@ module fau_store_tb;
     logic [LINE_W-1:0] line;
     line = '0;
     line[SET_W-1:0] = SET_W'(16 + k);
-    line[SET_W+:8] = 8'h5a;
+    line[SET_W+:8] = 8'(8'h5a + (16 + k) / NUM_SETS);
     return line;
   endfunction
 
@@ -1148,9 +1160,9 @@ module fau_store_tb;
     repeat (5) @(posedge clk);
     #0.5 rst_n = 1'b1;
 
-    // directed: ten lines in ten sets, then merges into all of them so that
-    // the eighth fills every slot and the oldest is folded while merges to
-    // its own line keep arriving
+    // directed: ten lines, in ten sets at full size, then merges into all of
+    // them so that every partial slot fills and the oldest is folded while
+    // merges to its own line keep arriving
     stimulus_on = 1'b0;
     directed_on = 1'b1;
     for (int k = 0; k < 10; k++) begin
