@@ -10,6 +10,12 @@ module tb_fau_sync;
   localparam int unsigned TIMEOUT_SLACK = 512;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
 
+  // stimulus sizes, smaller in the reduced build
+  localparam int unsigned BAR_IDS = (NUM_BARRIERS < 6) ? NUM_BARRIERS : 6;
+  localparam int unsigned PARK_LIMIT = NUM_WAITERS - ((NUM_WAITERS / 4 < 8) ? NUM_WAITERS / 4 : 8);
+  localparam int unsigned ARRIVAL_LIMIT = NUM_WAITERS - ((NUM_WAITERS / 2 < 16) ? NUM_WAITERS / 2 : 16);
+  localparam int unsigned SWEEP_WAITERS = NUM_WAITERS * 25 / 32;
+
   logic                      clk;
   logic                      rst_n = 1'b0;
 
@@ -435,7 +441,7 @@ module tb_fau_sync;
       force_write_loc    = -1;
     end else if (!alu_busy && can_issue) begin
       loc = $urandom_range(0, NUM_LOCS - 1);
-      if ($urandom_range(0, 99) < park_pct && (allow_full || outstanding < NUM_WAITERS - 8)) begin
+      if ($urandom_range(0, 99) < park_pct && (allow_full || outstanding < PARK_LIMIT)) begin
         alu_sync_evt_valid = 1'b1;
         alu_sync_evt       = make_park(loc, new_id(), random_timeout());
       end else if ($urandom_range(0, 99) < write_pct) begin
@@ -487,7 +493,7 @@ module tb_fau_sync;
         ingress_sync_bar_valid = 1'b1;
         ingress_sync_bar       = force_bar_req;
         force_bar              = 1'b0;
-      end else if (!allow_full && outstanding < NUM_WAITERS - 16 && $urandom_range(
+      end else if (!allow_full && outstanding < ARRIVAL_LIMIT && $urandom_range(
               0, 99
           ) < bar_pct) begin
         int bar = $urandom_range(0, bar_ids - 1);
@@ -614,7 +620,7 @@ module tb_fau_sync;
     loss_pct          = 6;
     bar_pct           = full ? 0 : 10;
     bar_reset_pct     = 8;
-    bar_ids           = 6;
+    bar_ids           = BAR_IDS;
     bar_max_count     = 6;
     rsp_ready_pct     = 85;
     recheck_ready_pct = 70;
@@ -626,7 +632,7 @@ module tb_fau_sync;
 
   // last arrival and reset in one cycle, then a reset during the release
   task automatic phase_barrier_reset();
-    int bar = 9;
+    int bar = 9 % NUM_BARRIERS;
     quiet();
     bar_ids = 1;
     for (int i = 0; i < 3; i++) arrive(bar, 4);
@@ -679,7 +685,7 @@ module tb_fau_sync;
     int id;
     quiet();
     timeout_max = 1500;
-    for (int i = 0; i < 200; i++) begin
+    for (int i = 0; i < SWEEP_WAITERS; i++) begin
       park_directed(i % 4, (i % 5 == 0) ? 0 : $urandom_range(50, 1500), id);
     end
     write_pct         = 100;
@@ -722,7 +728,7 @@ module tb_fau_sync;
     rsp_ready_pct = 0;
     for (int i = 0; i < 4; i++) begin
       force_bar_req       = '0;
-      force_bar_req.id    = BAR_W'(20 + i);
+      force_bar_req.id    = BAR_W'((20 + i) % NUM_BARRIERS);
       force_bar_req.count = BAR_COUNT_W'(1);
       force_bar           = 1'b1;
       tries               = 0;
