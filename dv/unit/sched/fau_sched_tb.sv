@@ -6,6 +6,7 @@ module fau_sched_tb;
   localparam int RESERVED = NUM_LTE - 1;
   localparam int WATCHDOG = 4000;
   localparam int SNOOP_LIMIT = 400;
+  localparam int DEEP_QUEUE = NUM_ENTRIES * 3 / 8;
 
   typedef enum logic [1:0] {
     PIN_NONE,
@@ -120,6 +121,7 @@ module fau_sched_tb;
   int                             snoop_idx;
   int                             hot_lines;
   int                             errors;
+  int                             forced_total;
   int                             cov           [      NUM_CV];
   logic                           refill_wait   [     NUM_LTE];
   int                             cycle;
@@ -400,6 +402,9 @@ module fau_sched_tb;
     if (sc == SC_HOT) return 1'b0;
     if (sc == SC_DEEP_SNOOP) return (cv == CV_DEEP_SNOOP);
     if (cv == CV_DEEP_SNOOP) return 1'b0;
+    // with fewer entries than the force wait, a forced recheck needs a long run of
+    // dispatches, so the reduced build checks it once over all scenarios
+    if ((cv == CV_RECHECK_FORCE) && (NUM_ENTRIES < RECHECK_FORCE)) return 1'b0;
     // few lines compete in the snoop scenario, so rechecks rarely wait long
     return !((sc == SC_SNOOP) && (cv == CV_RECHECK_FORCE));
   endfunction
@@ -506,6 +511,7 @@ module fau_sched_tb;
       end
     end
     $write("\n");
+    forced_total += cov[CV_RECHECK_FORCE];
     $display(
         "%s scenario %s seed %0d: %0d requests, %0d merged, %0d rechecks, %0d snoops, max snoop answer %0d cycles, %0d cycles",
         (errors == errors_before) ? "PASS" : "FAIL", sc.name(), seed, completed, merged, rechecks,
@@ -520,6 +526,7 @@ module fau_sched_tb;
     scenario_e
     scs[6] = '{SC_MIXED, SC_HOT, SC_SNOOP, SC_PASSTHRU, SC_RESET, SC_DEEP_SNOOP};
     errors = 0;
+    forced_total = 0;
     drive_idle();
     foreach (scs[s]) begin
       foreach (seeds[k]) begin
@@ -528,6 +535,10 @@ module fau_sched_tb;
         if (errors == errs_before) passed++;
         else failed++;
       end
+    end
+    if ((NUM_ENTRIES < RECHECK_FORCE) && (forced_total == 0)) begin
+      $display("ERROR: CV_RECHECK_FORCE never happened in any scenario");
+      failed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit test failed");

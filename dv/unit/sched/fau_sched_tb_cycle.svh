@@ -329,7 +329,7 @@ task automatic step();
     if (!snoop_pending || !snoop_taken) fail("snoop answer without a snoop");
     if (cycle - snoop_start > snoop_max) snoop_max = cycle - snoop_start;
     if (sched_agent_snoop_res == SNP_HIT) begin
-      if (line_order[idx].size() >= 48) cov[CV_DEEP_SNOOP]++;
+      if (line_order[idx].size() >= DEEP_QUEUE) cov[CV_DEEP_SNOOP]++;
       if (!sched_store_snoop_valid) fail("hit answer without the snoop read");
       if (op_of_line_busy(agent_sched_snoop_line)) fail("snoop hit before the line drained");
     end else if ((w >= 0) && (way_evict[fau_set_of(agent_sched_snoop_line)][w] == 0)) begin
