@@ -1,7 +1,19 @@
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
 
+# REDUCED=1 builds the small sizes of rtl/fau_pkg.sv in their own folder
+ifeq ($(REDUCED),1)
+BUILD      ?= build/reduced
+DEFINES    := -DFAU_REDUCED
+TOP_LIST   := dv/tests/cases/top_reduced.list
+ELAB       := syn/elab_reduced.ys
+else
 BUILD      ?= build
+DEFINES    :=
+TOP_LIST   := dv/tests/cases/top.list
+ELAB       := syn/elab.ys
+endif
+
 JOBS       ?= $(shell nproc)
 VERILATOR  ?= verilator
 YOSYS      ?= yosys
@@ -11,20 +23,20 @@ RTL_FILES  := $(shell cat rtl/fau.f)
 CHK_FILES  := $(wildcard rtl/chk/*.sv)
 TB_FILES   := $(shell cat dv/tb/tb.f)
 VFLAGS     := --timing --assert -Wno-fatal -Irtl -CFLAGS -O1 --timescale 1ns/1ps \
-              --x-assign unique --x-initial unique -j $(JOBS)
+              --x-assign unique --x-initial unique $(DEFINES) -j $(JOBS)
 
-.PHONY: all lint elab test test-top test-unit model synth mutants clean
+.PHONY: all lint elab test test-top test-unit reduced model synth mutants clean
 
 all: lint elab test
 
 lint:
-	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint.vlt $(RTL_FILES) --top-module fau_top
-	$(SLANG) -q --top fau_top $(RTL_FILES)
-	$(SLANG) -q --top fau_top -DSYNTHESIS --ignore-unknown-modules $(RTL_FILES)
+	$(VERILATOR) --lint-only -Wall -Irtl $(DEFINES) rtl/lint.vlt $(RTL_FILES) --top-module fau_top
+	$(SLANG) -q --top fau_top $(DEFINES) $(RTL_FILES)
+	$(SLANG) -q --top fau_top $(DEFINES) -DSYNTHESIS --ignore-unknown-modules $(RTL_FILES)
 
 elab:
 	mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s $(ELAB)
 
 $(BUILD)/tb/Vfau_tb: $(RTL_FILES) $(CHK_FILES) $(TB_FILES)
 	mkdir -p $(BUILD)/tb
@@ -44,7 +56,7 @@ $(BUILD)/unit/%/Vunit: $(RTL_FILES) $(CHK_FILES) $(wildcard dv/unit/*/*)
 	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 
 test-top: $(BUILD)/tb/Vfau_tb
-	dv/run_tests.sh $(BUILD)/tb/Vfau_tb dv/tests/cases/top.list $(BUILD)/tb/logs
+	dv/run_tests.sh $(BUILD)/tb/Vfau_tb $(TOP_LIST) $(BUILD)/tb/logs
 
 test-unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vunit)
 	for u in $(UNITS); do \
@@ -59,10 +71,14 @@ test: $(BUILD)/tb/Vfau_tb $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vunit)
 	  SUMMARY=$(BUILD)/summary dv/run_tests.sh $(BUILD)/unit/$$u/Vunit dv/tests/cases/$$u.list \
 	    $(BUILD)/unit/$$u/logs || status=1; \
 	done; \
-	SUMMARY=$(BUILD)/summary dv/run_tests.sh $(BUILD)/tb/Vfau_tb dv/tests/cases/top.list \
+	SUMMARY=$(BUILD)/summary dv/run_tests.sh $(BUILD)/tb/Vfau_tb $(TOP_LIST) \
 	  $(BUILD)/tb/logs || status=1; \
 	awk '{p += $$1; f += $$2} END {printf "%d passed, %d failed\n", p, f}' $(BUILD)/summary; \
 	exit $$status
+
+# lint, elaboration, the unit lists and a short top-level list at the reduced sizes
+reduced:
+	$(MAKE) --no-print-directory REDUCED=1 lint elab test
 
 model:
 	command -v rumur > /dev/null || { apt-get update && apt-get install -y rumur; }
@@ -101,7 +117,8 @@ coverage: $(COV)/tb/Vfau_tb $(foreach u,$(UNITS),$(COV)/unit/$(u)/Vunit)
 	dv/coverage.sh $(COV) $(UNITS)
 
 FLOW_MAKE = TMPDIR=/tmp $(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile \
-            DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=. NUM_CORES=$(SYNTH_CORES)
+            DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=. NUM_CORES=$(SYNTH_CORES) \
+            FAU_REDUCED=$(REDUCED)
 SYNTH_CORES ?= 4
 
 synth:

@@ -1,4 +1,6 @@
 read_slang syn/fau_macros_bb.sv -f rtl/fau.f --top fau_top
+
+check:
 hierarchy -check -top fau_top
 proc
 flatten
