@@ -55,7 +55,8 @@ Tests
 -----
 
 ``make test`` builds the top-level and unit testbenches with assertions on
-and runs every line of ``dv/tests/cases/*.list``. Each line names a test and a
+and runs every line of ``dv/tests/cases/top.list`` and of the unit lists
+(``sched.list``, ``store.list``, ``sync.list``). Each line names a test and a
 seed, and every run starts from a random initial state
 (``+verilator+rand+reset+2``). The last output line counts every run.
 
@@ -104,6 +105,53 @@ drive their unit from behavioral neighbours with their own models. The
 scheduler testbench also fails if one of its named corner events never
 happened in a run.
 
+Reduced-size build
+------------------
+
+Defining ``FAU_REDUCED`` selects the small sizes of ``rtl/fau_pkg.sv``, which
+the layout runs and the formal proofs use. Every unit stays in, and the line
+data stays in the SRAM macros, where a shallower array takes the low rows of a
+macro. The full-size build is the default and is the one that ships.
+
+==================  ================================  =========  ============
+Parameter           Meaning                           Full size  Reduced size
+==================  ================================  =========  ============
+``NUM_ENTRIES``     request buffer entries            128        16
+``NUM_LTE``         line-table entries                64         8
+``NUM_SETS``        store sets of 8 ways              64         8
+``NUM_PARTIALS``    partial slots                     8          2
+``NUM_TRACKERS``    ownership trackers                48         4
+``NUM_BARRIERS``    barrier contexts                  64         4
+``NUM_WAITERS``     wait-table entries                256        8
+==================  ================================  =========  ============
+
+At reduced size a barrier id is taken from the low two bits of ``aux[5:0]``,
+so ids from 4 up alias onto the four contexts.
+
+``make reduced`` runs ``lint``, ``elab`` and ``test`` with ``REDUCED=1``. The
+variable adds ``-DFAU_REDUCED`` to Verilator and slang, has Yosys read the
+design through ``syn/elab_reduced.ys``, and places every build under
+``build/reduced``. The unit testbenches run their own lists unchanged, and the
+top level runs the short list ``dv/tests/cases/top_reduced.list`` of random
+tests and ``directed_amoadd``. The reference model and the unit testbenches
+take their sizes from ``fau_pkg``, so they follow the build.
+
+No unit test case is left out at reduced size, but three unit checks scale
+with the sizes. The scheduler testbench counts a snoop hit as deep when 3/8 of
+the request buffer waits on its line (48 entries at full size, 6 at reduced
+size). It requires a forced recheck (``RECHECK_FORCE``, 32 cycles) in each scenario
+over many lines at full size, but only once over the whole run when the
+request buffer has fewer entries than that, because 16 entries seldom keep
+the issue stage busy for 32 cycles. The sync testbench draws its barrier ids,
+its sweep load and its margin below a full wait table from ``NUM_BARRIERS``
+and ``NUM_WAITERS``.
+
+The other top-level tests are not run at reduced size. Some of them cannot
+mean anything there. ``perf_random_lines`` measures a target that rests on 48
+trackers covering the fill latency. ``wait_way_all_pinned`` and
+``waitne_evict`` need every way of one set held by busy lines, which seven
+usable line-table entries cannot do against eight ways.
+
 Mutants
 -------
 
@@ -133,7 +181,7 @@ Coverage
 
 ``make coverage`` builds the top-level and unit testbenches again in
 ``build/cov`` with Verilator line coverage (``--coverage-line``), runs every
-line of ``dv/tests/cases/*.list`` with each run writing its own coverage file,
+line of the lists of ``make test`` with each run writing its own coverage file,
 and merges the files with ``verilator_coverage``. Line points are statement
 blocks, and branch points are the arms of every ``if``, ``case`` and
 conditional operator. Only ``rtl/*.sv`` is counted, because

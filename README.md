@@ -58,16 +58,17 @@ with `read_slang`, slang, and for `make model` the Debian package rumur, which
 the target installs if it is missing.
 
 ```
-make lint elab mutants coverage test
+make lint elab mutants coverage test reduced
 ```
 
 | target      | what it does                                                     |
 |-------------|------------------------------------------------------------------|
 | `lint`      | Verilator `-Wall` and slang on the shipped build, waivers in `rtl/lint.vlt` |
 | `elab`      | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `test`      | top-level and unit testbenches, every line of `dv/tests/cases/*.list` |
+| `test`      | top-level and unit testbenches, every line of `dv/tests/cases/top.list` and of the unit lists |
 | `mutants`   | the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` |
 | `coverage`  | line and branch coverage of `rtl/` over every test list, at least 90% |
+| `reduced`   | `lint`, `elab`, the unit lists and `dv/tests/cases/top_reduced.list` on the reduced-size build (`REDUCED=1`, in `build/reduced`) |
 | `model`     | the two Murphi models (outside CI)                               |
 | `synth`     | OpenROAD flow synthesis for ASAP7 and timing before placement (outside CI) |
 
