@@ -126,7 +126,8 @@ Parameter           Meaning                           Full size  Reduced size
 ==================  ================================  =========  ============
 
 At reduced size a barrier id is taken from the low two bits of ``aux[5:0]``,
-so ids from 4 up alias onto the four contexts.
+and likewise in the barrier reset register, so ids from 4 up alias onto the
+four contexts.
 
 ``make reduced`` runs ``lint``, ``elab`` and ``test`` with ``REDUCED=1``. The
 variable adds ``-DFAU_REDUCED`` to Verilator and slang, has Yosys read the
@@ -136,15 +137,19 @@ top level runs the short list ``dv/tests/cases/top_reduced.list`` of random
 tests and ``directed_amoadd``. The reference model and the unit testbenches
 take their sizes from ``fau_pkg``, so they follow the build.
 
-No unit test case is left out at reduced size, but three unit checks scale
-with the sizes. The scheduler testbench counts a snoop hit as deep when 3/8 of
-the request buffer waits on its line (48 entries at full size, 6 at reduced
-size). It requires a forced recheck (``RECHECK_FORCE``, 32 cycles) in each scenario
-over many lines at full size, but only once over the whole run when the
-request buffer has fewer entries than that, because 16 entries seldom keep
-the issue stage busy for 32 cycles. The sync testbench draws its barrier ids,
-its sweep load and its margin below a full wait table from ``NUM_BARRIERS``
-and ``NUM_WAITERS``.
+No unit test case is left out at reduced size. A few stimulus figures and
+checks of the unit testbenches follow the sizes:
+
+* The scheduler testbench counts a snoop hit as deep when 3/8 of the request
+  buffer waits on its line (48 entries at full size, 6 at reduced size).
+* The scheduler testbench requires a forced recheck (``RECHECK_FORCE``, 32
+  cycles) in each scenario over many lines at full size, but only once over
+  the whole run when the request buffer has fewer entries than that, because
+  16 entries seldom keep the issue stage busy for 32 cycles.
+* The store testbench's ten directed lines take a second tag where fewer than
+  26 sets exist.
+* The sync testbench draws its barrier ids, its sweep load and its margin
+  below a full wait table from ``NUM_BARRIERS`` and ``NUM_WAITERS``.
 
 The other top-level tests are not run at reduced size. Some of them cannot
 mean anything there. ``perf_random_lines`` measures a target that rests on 48
