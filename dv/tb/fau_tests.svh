@@ -425,10 +425,11 @@ class fau_tests;
     return {15'd0, 9'(count), 2'd0, 6'(id)};
   endfunction
 
-  // rounds of 16 arrivals, a disagreeing arrival while a generation is open, a reset
-  // that aborts parked arrivals, and a count of zero
+  // rounds of 16 arrivals, fewer where the wait table is smaller, a disagreeing
+  // arrival while a generation is open, a reset that aborts parked arrivals, and
+  // a count of zero
   task barrier();
-    int parties = 16;
+    int parties = (NUM_WAITERS < 16) ? NUM_WAITERS : 16;
     tb_op ops[$];
     tb_op odd;
     start();
@@ -1044,7 +1045,7 @@ class fau_tests;
                          ));
     $display("INFO  %0d CompAcks accepted while a ReadOwn was refused",
              env.home.acks_while_req_blocked);
-    if (env.home.acks_while_req_blocked < 20) begin
+    if (env.home.acks_while_req_blocked < ((NUM_TRACKERS < 20) ? NUM_TRACKERS : 20)) begin
       tb_report::error($sformatf(
                        "only %0d CompAcks met a refused ReadOwn", env.home.acks_while_req_blocked));
     end
@@ -1065,7 +1066,7 @@ class fau_tests;
     latency = env.home.last_snoop_latency;
   endtask
 
-  // 63 line table entries in FILL, then snoops of idle lines
+  // every line-table entry but the reserved one in FILL, then snoops of idle lines
   task reserved_entry_fill();
     start();
     for (int round = 0; round < 2; round++) begin
@@ -1080,12 +1081,12 @@ class fau_tests;
       touch(second_line);
       env.cycles(20);
       cfg.fill_latency = 1500;
-      for (int i = 0; i < 63; i++)
+      for (int i = 0; i < NUM_LTE - 1; i++)
       fills.push_back(env.make(i, OP_ADD, SZ_D, {owned_line(4000 + 64 * round + i), 6'd0}, 1));
       send_all(fills);
       env.cycles(200);
       foreach (fills[i]) if (fills[i].sent && !fills[i].responded) waiting++;
-      if (waiting != 63 || env.home.trk_line.num() != NUM_TRACKERS) begin
+      if (waiting != NUM_LTE - 1 || env.home.trk_line.num() != NUM_TRACKERS) begin
         tb_report::error($sformatf(
                          "%0d lines waiting for fills and %0d trackers busy at the snoop",
                          waiting,
@@ -1274,7 +1275,7 @@ class fau_tests;
     env.cycles(3000);
     foreach (env.outstanding[k]) if (env.outstanding[k].sent) in_flight++;
     $display("INFO  %0d requests waiting for response credits", in_flight);
-    if (in_flight < 100)
+    if (in_flight < NUM_ENTRIES * 25 / 32)
       tb_report::error($sformatf("only %0d requests in flight without credits", in_flight));
     if (env.responses != stalled_at) tb_report::error("responses sent without credits");
     cfg.rsp_credit_pct = 100;
@@ -1550,17 +1551,18 @@ class fau_tests;
     int completed = 0;
     int aborted = 0;
     int close_rounds = 0;
+    int parties = (NUM_WAITERS < 64) ? NUM_WAITERS : 64;
     start();
     for (int round = 0; round < 16; round++) begin
       tb_op parked[$];
       tb_op last;
       longint reset_cycle;
       int ok_count = 0;
-      for (int i = 0; i < 63; i++)
-      parked.push_back(env.make(i, OP_BARRIER, SZ_W, 0, 0, 0, 0, barrier_aux(30, 64)));
+      for (int i = 0; i < parties - 1; i++)
+      parked.push_back(env.make(i, OP_BARRIER, SZ_W, 0, 0, 0, 0, barrier_aux(30, parties)));
       send_all(parked);
       env.cycles(300);
-      last = env.make(63, OP_BARRIER, SZ_W, 0, 0, 0, 0, barrier_aux(30, 64));
+      last = env.make(parties - 1, OP_BARRIER, SZ_W, 0, 0, 0, 0, barrier_aux(30, parties));
       reset_done = 0;
       if ((round % 2) != 0) begin
         env.issue(last);
@@ -1582,7 +1584,7 @@ class fau_tests;
       env.cycles(50);
       if (last.send_cycle >= reset_cycle - 8 && last.send_cycle <= reset_cycle + 1) close_rounds++;
       foreach (parked[i]) if (parked[i].rsp_status == ST_OK) ok_count++;
-      if (ok_count == 63) begin
+      if (ok_count == parties - 1) begin
         completed++;
         if (!last.responded || last.rsp_status != ST_OK || last.rsp_data != 0) begin
           tb_report::error($sformatf(
@@ -1608,8 +1610,9 @@ class fau_tests;
           tb_report::error(
               $sformatf("round %0d: lone arrival answered %0d on reset", round, last.rsp_status));
       end else begin
-        tb_report::error($sformatf(
-                         "round %0d: %0d of 63 parked arrivals answered OK", round, ok_count));
+        tb_report::error(
+            $sformatf(
+            "round %0d: %0d of %0d parked arrivals answered OK", round, ok_count, parties - 1));
       end
     end
     $display(
