@@ -118,7 +118,7 @@ coverage: $(COV)/tb/Vfau_tb $(foreach u,$(UNITS),$(COV)/unit/$(u)/Vunit)
 
 FLOW_MAKE = TMPDIR=/tmp $(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=. NUM_CORES=$(SYNTH_CORES) \
-            FAU_REDUCED=$(REDUCED)
+            $(if $(DEFINES),FAU_REDUCED=1)
 SYNTH_CORES ?= 4
 
 synth:
