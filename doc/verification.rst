@@ -88,6 +88,9 @@ barrier                     generations, a disagreeing count, reset with parked
                             arrivals, count 0
 waitne_write                waiter woken by a write
 waitne_timeout              time-out window
+waitne_word                 WAITNE.W on either half of one 8-byte word: a
+                            different word, a write to its own half, writes to
+                            the other half that leave it parked, time-outs
 waitne_snoop                waiter answered RECHECK when its line is snooped
 wait_table_full             RETRY when the wait table is full
 region_change_in_flight     APPLY with operations of the region in flight

@@ -1495,6 +1495,136 @@ class fau_tests;
     env.drain();
   endtask
 
+  function void expect_answer(tb_op o, fau_status_e status, bit [127:0] data, string what);
+    if (!o.responded) return;
+    if (o.rsp_status != status || o.rsp_data != data) begin
+      tb_report::error($sformatf(
+                       "%s: answered status %0d data %h, expected %0d %h (%s)",
+                       what,
+                       o.rsp_status,
+                       o.rsp_data,
+                       status,
+                       data,
+                       o.describe()
+                       ));
+    end
+  endfunction
+
+  function void expect_timeout(tb_op o, int timeout, string what);
+    longint waited = o.rsp_cycle - o.send_cycle;
+    expect_answer(o, ST_TIMEOUT, 0, what);
+    if (o.responded && (waited < longint'(timeout) || waited > longint'(timeout) + 612))
+      tb_report::error(
+          $sformatf(
+          "%s: time-out after %0d cycles, expected %0d to %0d", what, waited, timeout, timeout + 512
+          ));
+  endfunction
+
+  // WAITNE.W on the two halves of one 8-byte word, with writes to either half
+  task waitne_word();
+    bit [47:0] addr = {owned_line(7500), 6'd16};
+    bit [63:0] word;
+    int timeout = 1500;
+    tb_op probe;
+    tb_op waiter;
+    tb_op writer;
+    cfg.snoop_permille = 0;
+    start();
+    word  = 64'(read_operand(env.home.memory(addr[47:6]), 16, 8));
+    probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+    send_wait(probe);
+    expect_answer(probe, ST_OK, 128'(word), "probe of the word");
+
+    // differs at once
+    for (int h = 0; h < 2; h++) begin
+      bit [31:0] half = word[32*h+:32];
+      waiter = env.make(2, OP_WAITNE, SZ_W, addr + 48'(4 * h), {96'd0, ~half});
+      send_wait(waiter);
+      expect_answer(waiter, ST_OK, 128'(half), $sformatf(
+                    "WAITNE.W at +%0d on a different word", 4 * h));
+    end
+
+    // parked, woken by a write to its own half
+    for (int h = 0; h < 2; h++) begin
+      bit [31:0] half = word[32*h+:32];
+      bit [31:0] fresh = half ^ ($urandom() | 32'd1);
+      waiter = env.make(2, OP_WAITNE, SZ_W, addr + 48'(4 * h), {rand64(), 32'($urandom()), half});
+      env.issue(waiter);
+      env.cycles(200);
+      if (waiter.responded)
+        tb_report::error(
+            $sformatf(
+            "WAITNE.W at +%0d on an equal word answered %0d at once", 4 * h, waiter.rsp_status));
+      writer = env.make(3, OP_SWAP, SZ_W, addr + 48'(4 * h), {96'd0, fresh});
+      send_wait(writer);
+      expect_answer(writer, ST_OK, 128'(half), "SWAP.W on the watched half");
+      word[32*h+:32] = fresh;
+      wait_answer(waiter);
+      expect_answer(waiter, ST_OK, 128'(fresh), $sformatf("WAITNE.W at +%0d after its write", 4 * h
+                    ));
+    end
+
+    // parked through writes to the other half, then woken by its own half or timed out
+    for (int h = 0; h < 2; h++) begin
+      int other = 1 - h;
+      bit [31:0] half = word[32*h+:32];
+      waiter = env.make(2, OP_WAITNE, SZ_W, addr + 48'(4 * h), {96'd0, half}, 0, 0,
+                        h == 0 ? 32'd0 : 32'(timeout));
+      env.issue(waiter);
+      env.cycles(200);
+      for (int k = 0; k < 3; k++) begin
+        bit [31:0] value = $urandom();
+        bit [63:0] after = word;
+        case (k)
+          0: begin
+            writer = env.make(3, OP_SWAP, SZ_W, addr + 48'(4 * other), {96'd0, value});
+            after[32*other+:32] = value;
+          end
+          1: begin
+            writer = env.make(3, OP_ADD, SZ_W, addr + 48'(4 * other), {96'd0, value});
+            after[32*other+:32] = word[32*other+:32] + value;
+          end
+          default: begin
+            // a write of the whole word that leaves the watched half equal
+            after[32*other+:32] = value;
+            writer = env.make(3, OP_SWAP, SZ_D, addr, {64'd0, after});
+          end
+        endcase
+        send_wait(writer);
+        expect_answer(writer, ST_OK, k < 2 ? 128'(word[32*other+:32]) : 128'(word), $sformatf(
+                      "write %0d to the other half", k));
+        word = after;
+      end
+      env.cycles(100);
+      if (waiter.responded && waiter.rsp_status == ST_OK)
+        tb_report::error($sformatf("WAITNE.W at +%0d woken by writes to the other half", 4 * h));
+      if (h == 0) begin
+        bit [31:0] fresh = half ^ ($urandom() | 32'd1);
+        if (waiter.responded)
+          tb_report::error($sformatf(
+                           "WAITNE.W at +0 answered %0d before its write", waiter.rsp_status));
+        writer = env.make(3, OP_SWAP, SZ_W, addr, {96'd0, fresh});
+        send_wait(writer);
+        word[31:0] = fresh;
+        wait_answer(waiter);
+        expect_answer(waiter, ST_OK, 128'(fresh), "WAITNE.W at +0 after writes to both halves");
+      end else begin
+        wait_answer(waiter);
+        expect_timeout(waiter, timeout, "WAITNE.W at +4 after writes to the other half");
+      end
+    end
+
+    // plain time-out
+    waiter = env.make(2, OP_WAITNE, SZ_W, addr, {96'd0, word[31:0]}, 0, 0, 32'd500);
+    send_wait(waiter);
+    expect_timeout(waiter, 500, "WAITNE.W at +0 with a time-out");
+
+    probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+    send_wait(probe);
+    expect_answer(probe, ST_OK, 128'(word), "final read of the word");
+    env.drain();
+  endtask
+
   // region change to OWNED while a PASSTHRU line waits for its write-back
   task apply_during_release();
     bit [47:0] base = 48'h0000_9300_0000;
@@ -1836,6 +1966,7 @@ class fau_tests;
       "barrier":                  barrier();
       "waitne_write":             waitne_write();
       "waitne_timeout":           waitne_timeout();
+      "waitne_word":              waitne_word();
       "waitne_snoop":             waitne_snoop();
       "wait_table_full":          wait_table_full();
       "region_change_in_flight":  region_change_in_flight();
