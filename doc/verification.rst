@@ -86,6 +86,9 @@ ticket_lock                 lock counts and mutual exclusion at program level
 producer_consumer           every item consumed exactly once
 barrier                     generations, a disagreeing count, reset with parked
                             arrivals, count 0
+barrier_quad                BARRIER.Q generations, alone and mixed with W and
+                            D arrivals at any address, a disagreeing count,
+                            reset, count 0 and ``nr``
 waitne_write                waiter woken by a write
 waitne_timeout              time-out window
 waitne_word                 WAITNE.W on either half of one 8-byte word: a

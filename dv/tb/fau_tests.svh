@@ -1625,6 +1625,80 @@ class fau_tests;
     env.drain();
   endtask
 
+  // BARRIER.Q arrivals alone and mixed with the other sizes, which mean nothing to a barrier
+  task barrier_quad();
+    int parties = 8;
+    int id = 17;
+    tb_op ops[$];
+    tb_op odd;
+    start();
+    for (int round = 0; round < 3; round++) begin
+      ops.delete();
+      for (int i = 0; i < parties; i++) begin
+        fau_size_e size = round == 0 ? SZ_Q : fau_size_e'(2'((i + round) % 3));
+        // alignment and region are not checked for a barrier
+        bit [47:0] addr = round == 2 ? 48'(rand64()) : 48'd0;
+        ops.push_back(env.make(
+                      i,
+                      OP_BARRIER,
+                      size,
+                      addr,
+                      {
+                        rand64(), rand64()
+                      },
+                      {
+                        rand64(), rand64()
+                      },
+                      0,
+                      barrier_aux(
+                          id, parties)
+                      ));
+      end
+      for (int i = 0; i < parties - 1; i++) env.issue(ops[i]);
+      env.cycles(300);
+      foreach (ops[i])
+      if (ops[i].responded)
+        tb_report::error($sformatf("barrier arrival answered early: %s", ops[i].describe()));
+      if (round == 1) begin
+        odd = env.make(40, OP_BARRIER, SZ_Q, 0, 0, 0, 0, barrier_aux(id, parties - 1));
+        send_wait(odd);
+        expect_answer(odd, ST_ERR_BARRIER, 0, "BARRIER.Q with a disagreeing count");
+      end
+      env.issue(ops[parties-1]);
+      wait_all(ops, 5000);
+      foreach (ops[i])
+      expect_answer(ops[i], ST_OK, 128'(round), $sformatf("barrier round %0d", round));
+    end
+
+    // parked BARRIER.Q arrivals aborted by a barrier reset
+    ops.delete();
+    for (int i = 0; i < 3; i++)
+      ops.push_back(env.make(i, OP_BARRIER, SZ_Q, 0, 0, 0, 0, barrier_aux(id, parties)));
+    send_all(ops);
+    env.cycles(300);
+    env.write_reg(12'h00c, 32'(id));
+    wait_all(ops, 2000);
+    foreach (ops[i]) expect_answer(ops[i], ST_ABORTED, 0, "BARRIER.Q parked across a reset");
+
+    ops.delete();
+    for (int i = 0; i < 2; i++)
+      ops.push_back(env.make(i, OP_BARRIER, SZ_Q, 0, 0, 0, 0, barrier_aux(id, 2)));
+    send_all(ops);
+    wait_all(ops, 2000);
+    foreach (ops[i]) expect_answer(ops[i], ST_OK, 0, "first BARRIER.Q generation after a reset");
+
+    odd = env.make(3, OP_BARRIER, SZ_Q, 0, 0, 0, 0, barrier_aux(id + 1, 0));
+    send_wait(odd);
+    expect_answer(odd, ST_ERR_BARRIER, 0, "BARRIER.Q with count 0");
+    odd = env.make(3, OP_BARRIER, SZ_Q, 0, 0, 0, 1, barrier_aux(id + 1, 1));
+    send_wait(odd);
+    expect_answer(odd, ST_ERR_OPCODE, 0, "non-returning BARRIER.Q");
+    odd = env.make(3, OP_BARRIER, SZ_Q, 48'h8000_0003, 0, 0, 0, barrier_aux(id + 1, 1));
+    send_wait(odd);
+    expect_answer(odd, ST_OK, 0, "BARRIER.Q with count 1");
+    env.drain();
+  endtask
+
   // region change to OWNED while a PASSTHRU line waits for its write-back
   task apply_during_release();
     bit [47:0] base = 48'h0000_9300_0000;
@@ -1964,6 +2038,7 @@ class fau_tests;
       "ticket_lock":              ticket_lock();
       "producer_consumer":        producer_consumer();
       "barrier":                  barrier();
+      "barrier_quad":             barrier_quad();
       "waitne_write":             waitne_write();
       "waitne_timeout":           waitne_timeout();
       "waitne_word":              waitne_word();
