@@ -1699,6 +1699,142 @@ class fau_tests;
     env.drain();
   endtask
 
+  function bit [63:0] home_word(line_t line, int offset);
+    return 64'(read_operand(env.home.memory(line), offset, 8));
+  endfunction
+
+  // a non-returning add to a resident line without queued ops, so that it can merge
+  task merge_add(line_t line, output bit [63:0] addend);
+    tb_op add;
+    addend = rand64() | 64'd1;
+    env.cycles(20);
+    add = env.make(6, OP_ADD, SZ_D, {line, 6'd24}, {64'd0, addend}, 0, 1);
+    send_wait(add);
+    expect_answer(add, ST_OK, 0, "ADD.NR");
+  endtask
+
+  // Fill every way of a set with a merged add, or seven ways and a parked waiter, then
+  // bring in further lines of the set until a victim with a merged add has been written back.
+  task evict_merged_set(int set, bit with_waiter, int rounds, output int merged_victims);
+    bit    [63:0] expected [line_t];
+    bit           merged   [line_t];
+    line_t        resident [     $];
+    line_t        watched;
+    tb_op         waiter;
+    bit    [63:0] addend;
+    int           next = 0;
+    merged_victims = 0;
+
+    for (int k = 0; k < NUM_WAYS; k++) begin
+      line_t line = set_line(set, next++);
+      expected[line] = home_word(line, 24);
+      touch(line);
+      if (with_waiter && k == NUM_WAYS - 1) begin
+        watched = line;
+        waiter  = env.make(7, OP_WAITNE, SZ_D, {line, 6'd24}, {64'd0, expected[line]});
+        env.issue(waiter);
+        env.cycles(100);
+        if (waiter.responded)
+          tb_report::error($sformatf("WAITNE on an equal word answered %0d", waiter.rsp_status));
+      end else begin
+        merge_add(line, addend);
+        expected[line] += addend;
+        merged[line] = 1;
+      end
+      resident.push_back(line);
+    end
+    foreach (resident[i])
+      if (count_of(env.home.line_out_count, resident[i]) > 0)
+        tb_report::error($sformatf("line %h left the unit before its set was full", resident[i]));
+
+    for (int round = 0; round < rounds; round++) begin
+      line_t line = set_line(set, next++);
+      int wb_before[line_t];
+      line_t victim;
+      bit found = 0;
+      longint deadline;
+      foreach (resident[i]) wb_before[resident[i]] = count_of(env.home.wb_count, resident[i]);
+      expected[line] = home_word(line, 24);
+      touch(line);
+      deadline = tb_report::cycle + 500;
+      while (!found && tb_report::cycle < deadline) begin
+        foreach (resident[i]) begin
+          if (!found && count_of(env.home.wb_count, resident[i]) > wb_before[resident[i]]) begin
+            found  = 1;
+            victim = resident[i];
+          end
+        end
+        if (!found) env.cycles(1);
+      end
+      if (!found) begin
+        tb_report::error($sformatf("set %0d round %0d: no line of the set written back", set, round
+                         ));
+        break;
+      end
+
+      if (merged.exists(victim)) begin
+        merged_victims++;
+        if (!env.home.wb_dirty_last[victim])
+          tb_report::error($sformatf("line %h with a merged add written back clean", victim));
+        else if (home_word(victim, 24) != expected[victim])
+          tb_report::error($sformatf(
+                           "line %h written back with %h, expected the folded sum %h",
+                           victim,
+                           home_word(
+                               victim, 24
+                           ),
+                           expected[victim]
+                           ));
+        merged.delete(victim);
+      end else if (with_waiter && victim == watched) begin
+        wait_answer(waiter);
+        expect_answer(waiter, ST_RECHECK, 0, "WAITNE on an evicted line");
+      end
+      foreach (resident[i]) begin
+        if (resident[i] == victim) begin
+          resident.delete(i);
+          break;
+        end
+      end
+
+      merge_add(line, addend);
+      expected[line] += addend;
+      merged[line] = 1;
+      resident.push_back(line);
+      if (with_waiter && merged_victims > 0) break;
+    end
+    tb_report::info($sformatf("set %0d: %0d victims with a merged add", set, merged_victims));
+
+    if (with_waiter && !waiter.responded) begin
+      tb_op wake = env.make(8, OP_ADD, SZ_D, {watched, 6'd24}, 1);
+      send_wait(wake);
+      expect_answer(wake, ST_OK, 128'(expected[watched]), "ADD on the watched word");
+      expected[watched] += 1;
+      wait_answer(waiter);
+      expect_answer(waiter, ST_OK, 128'(expected[watched]), "WAITNE woken by an ADD");
+    end
+
+    // every line reads its sum, from a partial or from the home after the write-back
+    foreach (expected[l]) begin
+      tb_op o = env.make(5, OP_ADD, SZ_D, {l, 6'd24}, 0);
+      send_wait(o);
+      expect_answer(o, ST_OK, 128'(expected[l]), "read after merged adds");
+    end
+  endtask
+
+  task evict_merged();
+    int full_set;
+    int waiter_set;
+    cfg.snoop_permille = 0;
+    start();
+    evict_merged_set(50, 0, 4, full_set);
+    evict_merged_set(51, 1, 8, waiter_set);
+    if (full_set == 0 || waiter_set == 0)
+      tb_report::error(
+          $sformatf("%0d and %0d victims with a merged add in the two sets", full_set, waiter_set));
+    env.drain();
+  endtask
+
   // region change to OWNED while a PASSTHRU line waits for its write-back
   task apply_during_release();
     bit [47:0] base = 48'h0000_9300_0000;
@@ -2046,6 +2182,7 @@ class fau_tests;
       "wait_table_full":          wait_table_full();
       "region_change_in_flight":  region_change_in_flight();
       "partial_eviction":         partial_eviction();
+      "evict_merged":             evict_merged();
       "evict_last_op":            evict_last_op();
       "snoop_in_release":         snoop_in_release();
       "snoop_evicting_blocked":   snoop_evicting_blocked();
