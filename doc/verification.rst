@@ -102,7 +102,8 @@ evict_merged                every way of a set holding a merged add, or seven
                             and a parked waiter, then further lines of the set,
                             victims written back dirty with the folded sum and
                             read back
-perf_hot_counter            64 requesters on one counter, operations per cycle
+perf_hot_counter            64 requesters on one 8-byte counter, operations per
+                            cycle
 perf_random_lines           random misses over 8,192 lines at 60 and 96 cycles
 perf_snoop_latency          snoop to a line with 64 queued ops, alone and under
                             background traffic, from the snoop's acceptance to

@@ -115,6 +115,7 @@ class fau_env;
     else size = ($urandom_range(99) < p.word_pct) ? SZ_W : SZ_D;
     offset = slot +
         (size == SZ_W ? 4 * $urandom_range(3) : size == SZ_D ? 8 * $urandom_range(1) : 0);
+    if (p.offset >= 0) offset = p.offset;
     if (opcode == OP_CAS && $urandom_range(99) < p.cas_hit_pct)
       a = guess(line, offset, size_bytes(size));
     if (opcode <= OP_MAXU && $urandom_range(99) < p.nr_pct) nr = 1;

@@ -335,6 +335,7 @@ class fau_tests;
     p.lines.push_back(owned_line(40));
     p.words = 1;
     p.word_pct = 0;
+    p.offset = 0;
     start();
     env.record_times = 1;
     env.add_requesters(64, total / 64, 4, p);

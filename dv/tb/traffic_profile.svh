@@ -7,4 +7,5 @@ class traffic_profile;
   int unsigned        word_pct        = 50;
   int unsigned        error_pct       = 0;
   int unsigned        cas_hit_pct     = 50;
+  int                 offset          = -1;
 endclass
