@@ -1714,9 +1714,12 @@ class fau_tests;
     expect_answer(add, ST_OK, 0, "ADD.NR");
   endtask
 
-  // Fill every way of a set with a merged add, or seven ways and a parked waiter, then
-  // bring in further lines of the set until a victim with a merged add has been written back.
-  task evict_merged_set(int set, bit with_waiter, int rounds, output int merged_victims);
+  // Every way of a set takes an ADD.NR, or all but the way of a parked waiter, then further
+  // lines of the set come in and each takes an ADD.NR in turn. Note that the unit may fold a
+  // partial early (for example when every partial slot is taken), so a victim that took an
+  // ADD.NR need not hold a partial when it is chosen. Its write-back is dirty with the sum
+  // either way.
+  task evict_merged_set(int set, int waiter_way, int rounds, output int merged_victims);
     bit    [63:0] expected [line_t];
     bit           merged   [line_t];
     line_t        resident [     $];
@@ -1730,7 +1733,7 @@ class fau_tests;
       line_t line = set_line(set, next++);
       expected[line] = home_word(line, 24);
       touch(line);
-      if (with_waiter && k == NUM_WAYS - 1) begin
+      if (k == waiter_way) begin
         watched = line;
         waiter  = env.make(7, OP_WAITNE, SZ_D, {line, 6'd24}, {64'd0, expected[line]});
         env.issue(waiter);
@@ -1787,7 +1790,7 @@ class fau_tests;
                            expected[victim]
                            ));
         merged.delete(victim);
-      end else if (with_waiter && victim == watched) begin
+      end else if (waiter_way >= 0 && victim == watched) begin
         wait_answer(waiter);
         expect_answer(waiter, ST_RECHECK, 0, "WAITNE on an evicted line");
       end
@@ -1802,11 +1805,11 @@ class fau_tests;
       expected[line] += addend;
       merged[line] = 1;
       resident.push_back(line);
-      if (with_waiter && merged_victims > 0) break;
     end
-    tb_report::info($sformatf("set %0d: %0d victims with a merged add", set, merged_victims));
+    tb_report::info($sformatf(
+                    "set %0d: %0d victims written back after an ADD.NR", set, merged_victims));
 
-    if (with_waiter && !waiter.responded) begin
+    if (waiter_way >= 0 && !waiter.responded) begin
       tb_op wake = env.make(8, OP_ADD, SZ_D, {watched, 6'd24}, 1);
       send_wait(wake);
       expect_answer(wake, ST_OK, 128'(expected[watched]), "ADD on the watched word");
@@ -1824,15 +1827,15 @@ class fau_tests;
   endtask
 
   task evict_merged();
-    int full_set;
-    int waiter_set;
+    int victims[3];
     cfg.snoop_permille = 0;
     start();
-    evict_merged_set(50, 0, 4, full_set);
-    evict_merged_set(51, 1, 8, waiter_set);
-    if (full_set == 0 || waiter_set == 0)
-      tb_report::error(
-          $sformatf("%0d and %0d victims with a merged add in the two sets", full_set, waiter_set));
+    evict_merged_set(50, -1, 4, victims[0]);
+    evict_merged_set(51, NUM_WAYS - 1, 6, victims[1]);
+    evict_merged_set(52, 0, 6, victims[2]);
+    foreach (victims[i])
+      if (victims[i] == 0)
+        tb_report::error($sformatf("set %0d: no victim written back after an ADD.NR", 50 + i));
     env.drain();
   endtask
 
