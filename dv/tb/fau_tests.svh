@@ -1639,21 +1639,9 @@ class fau_tests;
         fau_size_e size = round == 0 ? SZ_Q : fau_size_e'(2'((i + round) % 3));
         // alignment and region are not checked for a barrier
         bit [47:0] addr = round == 2 ? 48'(rand64()) : 48'd0;
-        ops.push_back(env.make(
-                      i,
-                      OP_BARRIER,
-                      size,
-                      addr,
-                      {
-                        rand64(), rand64()
-                      },
-                      {
-                        rand64(), rand64()
-                      },
-                      0,
-                      barrier_aux(
-                          id, parties)
-                      ));
+        bit [127:0] a = {rand64(), rand64()};
+        bit [127:0] b = {rand64(), rand64()};
+        ops.push_back(env.make(i, OP_BARRIER, size, addr, a, b, 0, barrier_aux(id, parties)));
       end
       for (int i = 0; i < parties - 1; i++) env.issue(ops[i]);
       env.cycles(300);
