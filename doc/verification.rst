@@ -99,13 +99,24 @@ ticket_lock                 lock counts and mutual exclusion at program level
 producer_consumer           every item consumed exactly once
 barrier                     generations, a disagreeing count, reset with parked
                             arrivals, count 0
+barrier_quad                BARRIER.Q generations, alone and mixed with W and
+                            D arrivals at any address, a disagreeing count,
+                            reset, count 0 and ``nr``
 waitne_write                waiter woken by a write
 waitne_timeout              time-out window
+waitne_word                 WAITNE.W on either half of one 8-byte word: a
+                            different word, a write to its own half, writes to
+                            the other half that leave it parked, time-outs
 waitne_snoop                waiter answered RECHECK when its line is snooped
 wait_table_full             RETRY when the wait table is full
 region_change_in_flight     APPLY with operations of the region in flight
 partial_eviction            merged adds folded into evicted and snooped lines
-perf_hot_counter            64 requesters on one counter, operations per cycle
+evict_merged                every way of a set holding a merged add, or seven
+                            and a parked waiter, then further lines of the set,
+                            victims written back dirty with the folded sum and
+                            read back
+perf_hot_counter            64 requesters on one 8-byte counter, operations per
+                            cycle
 perf_random_lines           random misses over 8,192 lines at 60 and 96 cycles
 perf_snoop_latency          snoop to a line with 64 queued ops, alone and under
                             background traffic, from the snoop's acceptance to

@@ -335,6 +335,7 @@ class fau_tests;
     p.lines.push_back(owned_line(40));
     p.words = 1;
     p.word_pct = 0;
+    p.offset = 0;
     start();
     env.record_times = 1;
     env.add_requesters(64, total / 64, 4, p);
@@ -1496,6 +1497,337 @@ class fau_tests;
     env.drain();
   endtask
 
+  function void expect_answer(tb_op o, fau_status_e status, bit [127:0] data, string what);
+    if (!o.responded) return;
+    if (o.rsp_status != status || o.rsp_data != data) begin
+      tb_report::error($sformatf(
+                       "%s: answered status %0d data %h, expected %0d %h (%s)",
+                       what,
+                       o.rsp_status,
+                       o.rsp_data,
+                       status,
+                       data,
+                       o.describe()
+                       ));
+    end
+  endfunction
+
+  function void expect_timeout(tb_op o, int timeout, string what);
+    longint waited = o.rsp_cycle - o.send_cycle;
+    expect_answer(o, ST_TIMEOUT, 0, what);
+    if (o.responded && (waited < longint'(timeout) || waited > longint'(timeout) + 612))
+      tb_report::error(
+          $sformatf(
+          "%s: time-out after %0d cycles, expected %0d to %0d", what, waited, timeout, timeout + 512
+          ));
+  endfunction
+
+  // WAITNE.W on the two halves of one 8-byte word, with writes to either half
+  task waitne_word();
+    bit [47:0] addr = {owned_line(7500), 6'd16};
+    bit [63:0] word;
+    int timeout = 1500;
+    tb_op probe;
+    tb_op waiter;
+    tb_op writer;
+    cfg.snoop_permille = 0;
+    start();
+    word  = 64'(read_operand(env.home.memory(addr[47:6]), 16, 8));
+    probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+    send_wait(probe);
+    expect_answer(probe, ST_OK, 128'(word), "probe of the word");
+
+    // differs at once
+    for (int h = 0; h < 2; h++) begin
+      bit [31:0] half = word[32*h+:32];
+      waiter = env.make(2, OP_WAITNE, SZ_W, addr + 48'(4 * h), {96'd0, ~half});
+      send_wait(waiter);
+      expect_answer(waiter, ST_OK, 128'(half), $sformatf(
+                    "WAITNE.W at +%0d on a different word", 4 * h));
+    end
+
+    // parked, woken by a write to its own half
+    for (int h = 0; h < 2; h++) begin
+      bit [31:0] half = word[32*h+:32];
+      bit [31:0] fresh = half ^ ($urandom() | 32'd1);
+      waiter = env.make(2, OP_WAITNE, SZ_W, addr + 48'(4 * h), {rand64(), 32'($urandom()), half});
+      env.issue(waiter);
+      env.cycles(200);
+      if (waiter.responded)
+        tb_report::error(
+            $sformatf(
+            "WAITNE.W at +%0d on an equal word answered %0d at once", 4 * h, waiter.rsp_status));
+      writer = env.make(3, OP_SWAP, SZ_W, addr + 48'(4 * h), {96'd0, fresh});
+      send_wait(writer);
+      expect_answer(writer, ST_OK, 128'(half), "SWAP.W on the watched half");
+      word[32*h+:32] = fresh;
+      wait_answer(waiter);
+      expect_answer(waiter, ST_OK, 128'(fresh), $sformatf("WAITNE.W at +%0d after its write", 4 * h
+                    ));
+    end
+
+    // parked through writes to the other half, then woken by its own half or timed out
+    for (int h = 0; h < 2; h++) begin
+      int other = 1 - h;
+      bit [31:0] half = word[32*h+:32];
+      waiter = env.make(2, OP_WAITNE, SZ_W, addr + 48'(4 * h), {96'd0, half}, 0, 0,
+                        h == 0 ? 32'd0 : 32'(timeout));
+      env.issue(waiter);
+      env.cycles(200);
+      for (int k = 0; k < 3; k++) begin
+        bit [31:0] value = $urandom();
+        bit [63:0] after = word;
+        case (k)
+          0: begin
+            writer = env.make(3, OP_SWAP, SZ_W, addr + 48'(4 * other), {96'd0, value});
+            after[32*other+:32] = value;
+          end
+          1: begin
+            writer = env.make(3, OP_ADD, SZ_W, addr + 48'(4 * other), {96'd0, value});
+            after[32*other+:32] = word[32*other+:32] + value;
+          end
+          default: begin
+            // a write of the whole word that leaves the watched half equal
+            after[32*other+:32] = value;
+            writer = env.make(3, OP_SWAP, SZ_D, addr, {64'd0, after});
+          end
+        endcase
+        send_wait(writer);
+        expect_answer(writer, ST_OK, k < 2 ? 128'(word[32*other+:32]) : 128'(word), $sformatf(
+                      "write %0d to the other half", k));
+        word = after;
+      end
+      env.cycles(100);
+      if (waiter.responded && waiter.rsp_status == ST_OK)
+        tb_report::error($sformatf("WAITNE.W at +%0d woken by writes to the other half", 4 * h));
+      if (h == 0) begin
+        bit [31:0] fresh = half ^ ($urandom() | 32'd1);
+        if (waiter.responded)
+          tb_report::error($sformatf(
+                           "WAITNE.W at +0 answered %0d before its write", waiter.rsp_status));
+        writer = env.make(3, OP_SWAP, SZ_W, addr, {96'd0, fresh});
+        send_wait(writer);
+        word[31:0] = fresh;
+        wait_answer(waiter);
+        expect_answer(waiter, ST_OK, 128'(fresh), "WAITNE.W at +0 after writes to both halves");
+      end else begin
+        wait_answer(waiter);
+        expect_timeout(waiter, timeout, "WAITNE.W at +4 after writes to the other half");
+      end
+    end
+
+    // plain time-out
+    waiter = env.make(2, OP_WAITNE, SZ_W, addr, {96'd0, word[31:0]}, 0, 0, 32'd500);
+    send_wait(waiter);
+    expect_timeout(waiter, 500, "WAITNE.W at +0 with a time-out");
+
+    probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+    send_wait(probe);
+    expect_answer(probe, ST_OK, 128'(word), "final read of the word");
+    env.drain();
+  endtask
+
+  // BARRIER.Q arrivals alone and mixed with the other sizes, which mean nothing to a barrier
+  task barrier_quad();
+    int parties = 8;
+    int id = 17;
+    tb_op ops[$];
+    tb_op odd;
+    start();
+    for (int round = 0; round < 3; round++) begin
+      ops.delete();
+      for (int i = 0; i < parties; i++) begin
+        fau_size_e size = round == 0 ? SZ_Q : fau_size_e'(2'((i + round) % 3));
+        // alignment and region are not checked for a barrier
+        bit [47:0] addr = round == 2 ? 48'(rand64()) : 48'd0;
+        bit [127:0] a = {rand64(), rand64()};
+        bit [127:0] b = {rand64(), rand64()};
+        ops.push_back(env.make(i, OP_BARRIER, size, addr, a, b, 0, barrier_aux(id, parties)));
+      end
+      for (int i = 0; i < parties - 1; i++) env.issue(ops[i]);
+      env.cycles(300);
+      foreach (ops[i])
+      if (ops[i].responded)
+        tb_report::error($sformatf("barrier arrival answered early: %s", ops[i].describe()));
+      if (round == 1) begin
+        odd = env.make(40, OP_BARRIER, SZ_Q, 0, 0, 0, 0, barrier_aux(id, parties - 1));
+        send_wait(odd);
+        expect_answer(odd, ST_ERR_BARRIER, 0, "BARRIER.Q with a disagreeing count");
+      end
+      env.issue(ops[parties-1]);
+      wait_all(ops, 5000);
+      foreach (ops[i])
+      expect_answer(ops[i], ST_OK, 128'(round), $sformatf("barrier round %0d", round));
+    end
+
+    // parked BARRIER.Q arrivals aborted by a barrier reset
+    ops.delete();
+    for (int i = 0; i < 3; i++)
+      ops.push_back(env.make(i, OP_BARRIER, SZ_Q, 0, 0, 0, 0, barrier_aux(id, parties)));
+    send_all(ops);
+    env.cycles(300);
+    env.write_reg(12'h00c, 32'(id));
+    wait_all(ops, 2000);
+    foreach (ops[i]) expect_answer(ops[i], ST_ABORTED, 0, "BARRIER.Q parked across a reset");
+
+    ops.delete();
+    for (int i = 0; i < 2; i++)
+      ops.push_back(env.make(i, OP_BARRIER, SZ_Q, 0, 0, 0, 0, barrier_aux(id, 2)));
+    send_all(ops);
+    wait_all(ops, 2000);
+    foreach (ops[i]) expect_answer(ops[i], ST_OK, 0, "first BARRIER.Q generation after a reset");
+
+    odd = env.make(3, OP_BARRIER, SZ_Q, 0, 0, 0, 0, barrier_aux(id + 1, 0));
+    send_wait(odd);
+    expect_answer(odd, ST_ERR_BARRIER, 0, "BARRIER.Q with count 0");
+    odd = env.make(3, OP_BARRIER, SZ_Q, 0, 0, 0, 1, barrier_aux(id + 1, 1));
+    send_wait(odd);
+    expect_answer(odd, ST_ERR_OPCODE, 0, "non-returning BARRIER.Q");
+    odd = env.make(3, OP_BARRIER, SZ_Q, 48'h8000_0003, 0, 0, 0, barrier_aux(id + 1, 1));
+    send_wait(odd);
+    expect_answer(odd, ST_OK, 0, "BARRIER.Q with count 1");
+    env.drain();
+  endtask
+
+  function bit [63:0] home_word(line_t line, int offset);
+    return 64'(read_operand(env.home.memory(line), offset, 8));
+  endfunction
+
+  // a non-returning add to a resident line without queued ops, so that it can merge
+  task merge_add(line_t line, output bit [63:0] addend);
+    tb_op add;
+    addend = rand64() | 64'd1;
+    env.cycles(20);
+    add = env.make(6, OP_ADD, SZ_D, {line, 6'd24}, {64'd0, addend}, 0, 1);
+    send_wait(add);
+    expect_answer(add, ST_OK, 0, "ADD.NR");
+  endtask
+
+  // Every way of a set takes an ADD.NR, or all but the way of a parked waiter, then further
+  // lines of the set come in and each takes an ADD.NR in turn. Note that the unit may fold a
+  // partial early (for example when every partial slot is taken), so a victim that took an
+  // ADD.NR need not hold a partial when it is chosen. Its write-back is dirty with the sum
+  // either way.
+  task evict_merged_set(int set, int waiter_way, int rounds, output int merged_victims);
+    bit    [63:0] expected [line_t];
+    bit           merged   [line_t];
+    line_t        resident [     $];
+    line_t        watched;
+    tb_op         waiter;
+    bit    [63:0] addend;
+    int           next = 0;
+    merged_victims = 0;
+
+    for (int k = 0; k < NUM_WAYS; k++) begin
+      line_t line = set_line(set, next++);
+      expected[line] = home_word(line, 24);
+      touch(line);
+      if (k == waiter_way) begin
+        watched = line;
+        waiter  = env.make(7, OP_WAITNE, SZ_D, {line, 6'd24}, {64'd0, expected[line]});
+        env.issue(waiter);
+        env.cycles(100);
+        if (waiter.responded)
+          tb_report::error($sformatf("WAITNE on an equal word answered %0d", waiter.rsp_status));
+      end else begin
+        merge_add(line, addend);
+        expected[line] += addend;
+        merged[line] = 1;
+      end
+      resident.push_back(line);
+    end
+    foreach (resident[i])
+      if (count_of(env.home.line_out_count, resident[i]) > 0)
+        tb_report::error($sformatf("line %h left the unit before its set was full", resident[i]));
+
+    for (int round = 0; round < rounds; round++) begin
+      line_t line = set_line(set, next++);
+      int wb_before[line_t];
+      line_t victim;
+      bit found = 0;
+      longint deadline;
+      foreach (resident[i]) wb_before[resident[i]] = count_of(env.home.wb_count, resident[i]);
+      expected[line] = home_word(line, 24);
+      touch(line);
+      deadline = tb_report::cycle + 500;
+      while (!found && tb_report::cycle < deadline) begin
+        foreach (resident[i]) begin
+          if (!found && count_of(env.home.wb_count, resident[i]) > wb_before[resident[i]]) begin
+            found  = 1;
+            victim = resident[i];
+          end
+        end
+        if (!found) env.cycles(1);
+      end
+      if (!found) begin
+        tb_report::error($sformatf("set %0d round %0d: no line of the set written back", set, round
+                         ));
+        break;
+      end
+
+      if (merged.exists(victim)) begin
+        merged_victims++;
+        if (!env.home.wb_dirty_last[victim])
+          tb_report::error($sformatf("line %h with a merged add written back clean", victim));
+        else if (home_word(victim, 24) != expected[victim])
+          tb_report::error($sformatf(
+                           "line %h written back with %h, expected the folded sum %h",
+                           victim,
+                           home_word(
+                               victim, 24
+                           ),
+                           expected[victim]
+                           ));
+        merged.delete(victim);
+      end else if (waiter_way >= 0 && victim == watched) begin
+        wait_answer(waiter);
+        expect_answer(waiter, ST_RECHECK, 0, "WAITNE on an evicted line");
+      end
+      foreach (resident[i]) begin
+        if (resident[i] == victim) begin
+          resident.delete(i);
+          break;
+        end
+      end
+
+      merge_add(line, addend);
+      expected[line] += addend;
+      merged[line] = 1;
+      resident.push_back(line);
+    end
+    tb_report::info($sformatf(
+                    "set %0d: %0d victims written back after an ADD.NR", set, merged_victims));
+
+    if (waiter_way >= 0 && !waiter.responded) begin
+      tb_op wake = env.make(8, OP_ADD, SZ_D, {watched, 6'd24}, 1);
+      send_wait(wake);
+      expect_answer(wake, ST_OK, 128'(expected[watched]), "ADD on the watched word");
+      expected[watched] += 1;
+      wait_answer(waiter);
+      expect_answer(waiter, ST_OK, 128'(expected[watched]), "WAITNE woken by an ADD");
+    end
+
+    // every line reads its sum, from a partial or from the home after the write-back
+    foreach (expected[l]) begin
+      tb_op o = env.make(5, OP_ADD, SZ_D, {l, 6'd24}, 0);
+      send_wait(o);
+      expect_answer(o, ST_OK, 128'(expected[l]), "read after merged adds");
+    end
+  endtask
+
+  task evict_merged();
+    int victims[3];
+    cfg.snoop_permille = 0;
+    start();
+    evict_merged_set(50, -1, 4, victims[0]);
+    evict_merged_set(51, NUM_WAYS - 1, 6, victims[1]);
+    evict_merged_set(52, 0, 6, victims[2]);
+    foreach (victims[i])
+      if (victims[i] == 0)
+        tb_report::error($sformatf("set %0d: no victim written back after an ADD.NR", 50 + i));
+    env.drain();
+  endtask
+
   // region change to OWNED while a PASSTHRU line waits for its write-back
   task apply_during_release();
     bit [47:0] base = 48'h0000_9300_0000;
@@ -2139,12 +2471,15 @@ class fau_tests;
       "ticket_lock":               ticket_lock();
       "producer_consumer":         producer_consumer();
       "barrier":                   barrier();
+      "barrier_quad":              barrier_quad();
       "waitne_write":              waitne_write();
       "waitne_timeout":            waitne_timeout();
+      "waitne_word":               waitne_word();
       "waitne_snoop":              waitne_snoop();
       "wait_table_full":           wait_table_full();
       "region_change_in_flight":   region_change_in_flight();
       "partial_eviction":          partial_eviction();
+      "evict_merged":              evict_merged();
       "evict_last_op":             evict_last_op();
       "snoop_in_release":          snoop_in_release();
       "snoop_evicting_blocked":    snoop_evicting_blocked();
