@@ -279,7 +279,11 @@ in stage W and is never refused. It also marks the way dirty.
 Bank arbitration ranks, per bank and cycle: ALU write, snoop read, ALU read,
 fill write, victim or release read, fold access. An access refused for two
 cycles raises its bit in ``store_sched_bank_hold`` for one cycle, and the
-scheduler issues no op to that bank in that cycle.
+scheduler issues no op to that bank in that cycle. While a snoop is open, from
+its arrival at the scheduler to ``store_sched_snoop_done``, the scheduler also
+issues no op to the four banks of the snooped set. ALU writes outrank the
+snoop read, and a hot row in one of those banks would otherwise delay the
+drain and the read-out past the snoop budget.
 
 ``alu_store_watchq_loc`` names the location of the op in stage X and
 ``store_alu_watched`` returns its watched bit in the same cycle from flops.

@@ -6,7 +6,7 @@ through it. Each finding below has the case that fails without its fix, the
 fix now in the design and the test or run that covers it. Findings DR-1 to
 DR-12 come from the review of the plan, SR-1 to SR-6 from a second review,
 HOME-1 and PIPE-1 to PIPE-4 from the protocol models (see Protocol
-models), and REV-1 to REV-8 from a review of the RTL and its measured
+models), and REV-1 to REV-9 from a review of the RTL and its measured
 results. Top-level tests are those of ``dv/tests/cases/top.list``, and
 ``make model`` runs both protocol models.
 
@@ -284,3 +284,13 @@ results. Top-level tests are those of ``dv/tests/cases/top.list``, and
      - Fill beats are written into the banks as they arrive, two victim reads
        overlap, and the write-back buffer holds four lines (three gave 0.443).
      - perf_random_lines
+   * - REV-9
+     - major
+     - A hot counter in one of a snooped line's banks wrote that bank every
+       cycle. ALU writes outrank snoop reads, so the line's last op waited at
+       R and the read-out waited behind the writes, and the snoop was answered
+       after up to 29 cycles against 24.
+     - While a snoop is open the scheduler issues no op to the four banks of
+       the snooped set, so the writes in flight drain before the read-out. The
+       worst answer over 100 seeds fell to 17 cycles.
+     - hot_row_bank (seed 296, and 291 and 295 at reduced size)

@@ -196,12 +196,7 @@ The other top-level tests are not run at reduced size. Some of them cannot
 mean anything there. ``perf_random_lines`` measures a target that rests on 48
 trackers covering the fill latency. ``wait_way_all_pinned`` and
 ``waitne_evict`` need every way of one set held by busy lines, which seven
-usable line-table entries cannot do against eight ways. ``hot_row_bank``
-answered a snoop next to the hot row after 27 and 28 cycles with seeds 291
-and 295 at reduced size, over its limit of 24, and is left out of the reduced
-list. The full-size build misses the limit with seed 296 too, a seed that
-``top.list`` does not run. In both cases the snooped line's last operation
-waited three cycles for its read at the R stage before the line could drain.
+usable line-table entries cannot do against eight ways.
 
 Mutants
 -------

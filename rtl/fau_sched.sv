@@ -110,6 +110,8 @@ module fau_sched
   logic      [    NUM_LTE-1:0]                 snoop_pin;
   logic                                        snoop_block_valid;
   fau_loc_t                                    snoop_block_loc;
+  logic      [  NUM_BANKS-1:0]                 snoop_bank_hold;
+  logic      [  NUM_BANKS-1:0]                 bank_hold;
   logic      [    NUM_LTE-1:0]                 lte_lookup;
   logic      [    NUM_LTE-1:0]                 lte_ready;
   logic      [    NUM_LTE-1:0]                 lte_closing;
@@ -163,6 +165,8 @@ module fau_sched
       .snoop_match             (snoop_match)
   );
 
+  assign bank_hold = store_sched_bank_hold | snoop_bank_hold;
+
   fau_sched_snoop u_snoop (
       .clk                         (clk),
       .rst_n                       (rst_n),
@@ -185,6 +189,7 @@ module fau_sched
       .snoop_pin                   (snoop_pin),
       .snoop_block_valid           (snoop_block_valid),
       .snoop_block_loc             (snoop_block_loc),
+      .snoop_bank_hold             (snoop_bank_hold),
       .store_sched_lookup_res_valid(store_sched_lookup_res_valid),
       .store_sched_lookup_res      (store_sched_lookup_res),
       .i_valid                     (sched_alu_issue_valid),
@@ -230,7 +235,7 @@ module fau_sched
       .i_valid                       (sched_alu_issue_valid),
       .i_issue                       (sched_alu_issue),
       .alu_occ                       (alu_occ),
-      .store_sched_bank_hold         (store_sched_bank_hold),
+      .store_sched_bank_hold         (bank_hold),
       .eligible                      (eligible),
       .newfill                       (newfill),
       .head_entry                    (head_entry),
@@ -283,7 +288,7 @@ module fau_sched
       .lte_loc                 (lte_loc),
       .commit                  (commit),
       .commit_lte              (commit_lte),
-      .store_sched_bank_hold   (store_sched_bank_hold),
+      .store_sched_bank_hold   (bank_hold),
       .alu_sched_stall         (alu_sched_stall),
       .alu_sched_slot_ret      (alu_sched_slot_ret),
       .egress_sched_slot_ret   (egress_sched_slot_ret),

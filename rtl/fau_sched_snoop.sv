@@ -13,18 +13,19 @@ module fau_sched_snoop
     input logic [NUM_LTE-1:0] lte_ready,
     input logic [NUM_LTE-1:0] lte_closing,
 
-    output logic                   snoop_lookup_valid,
-    output logic     [  LTE_W-1:0] snoop_lookup_lte,
-    output logic                   snoop_alloc,
-    output logic                   snoop_stop_valid,
-    output logic     [  LTE_W-1:0] snoop_stop_lte,
-    output logic     [  WAY_W-1:0] snoop_stop_way,
-    output logic                   snoop_end_valid,
-    output logic                   snoop_end_hit,
-    output logic     [  LTE_W-1:0] snoop_end_lte,
-    output logic     [NUM_LTE-1:0] snoop_pin,
-    output logic                   snoop_block_valid,
-    output fau_loc_t               snoop_block_loc,
+    output logic                     snoop_lookup_valid,
+    output logic     [    LTE_W-1:0] snoop_lookup_lte,
+    output logic                     snoop_alloc,
+    output logic                     snoop_stop_valid,
+    output logic     [    LTE_W-1:0] snoop_stop_lte,
+    output logic     [    WAY_W-1:0] snoop_stop_way,
+    output logic                     snoop_end_valid,
+    output logic                     snoop_end_hit,
+    output logic     [    LTE_W-1:0] snoop_end_lte,
+    output logic     [  NUM_LTE-1:0] snoop_pin,
+    output logic                     snoop_block_valid,
+    output fau_loc_t                 snoop_block_loc,
+    output logic     [NUM_BANKS-1:0] snoop_bank_hold,
 
     // verilator lint_off UNUSEDSIGNAL
     input logic            store_sched_lookup_res_valid,
@@ -54,16 +55,18 @@ module fau_sched_snoop
     SN_DATA
   } snoop_state_e;
 
-  snoop_state_e               state_q;
-  snoop_state_e               state_d;
-  logic         [  LTE_W-1:0] target_q;
-  logic         [  LTE_W-1:0] target_d;
-  logic         [  WAY_W-1:0] way_q;
-  logic         [NUM_LTE-1:0] hit_vec;
-  logic         [  LTE_W-1:0] hit_lte;
-  logic                       res_snoop;
-  fau_loc_t                   loc;
-  logic                       drained;
+  snoop_state_e                 state_q;
+  snoop_state_e                 state_d;
+  logic         [    LTE_W-1:0] target_q;
+  logic         [    LTE_W-1:0] target_d;
+  logic         [    WAY_W-1:0] way_q;
+  logic         [  NUM_LTE-1:0] hit_vec;
+  logic         [    LTE_W-1:0] hit_lte;
+  logic                         res_snoop;
+  fau_loc_t                     loc;
+  logic                         drained;
+  logic         [NUM_BANKS-1:0] bank_hold_d;
+  logic         [NUM_BANKS-1:0] bank_hold_q;
 
   assign hit_vec   = snoop_match & ~(NUM_LTE'(1) << RESERVED);
   assign hit_lte   = fau_first_lte(hit_vec);
@@ -166,14 +169,26 @@ module fau_sched_snoop
     endcase
   end
 
+  // The snooped line's banks take no new op while the snoop is open. ALU writes
+  // outrank the snoop read, so a hot row in one of these banks would otherwise
+  // hold off the drain and the read-out past the snoop budget.
+  always_comb begin
+    bank_hold_d = '0;
+    for (int wordpair = 0; wordpair < 4; wordpair++) begin
+      bank_hold_d[fau_bank_of(loc, 2'(wordpair)).bank] = (state_d != SN_IDLE);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q  <= SN_IDLE;
-      target_q <= '0;
-      way_q    <= '0;
+      state_q     <= SN_IDLE;
+      target_q    <= '0;
+      way_q       <= '0;
+      bank_hold_q <= '0;
     end else begin
-      state_q  <= state_d;
-      target_q <= target_d;
+      state_q     <= state_d;
+      target_q    <= target_d;
+      bank_hold_q <= bank_hold_d;
       if (res_snoop && store_sched_lookup_res.hit) way_q <= store_sched_lookup_res.way;
     end
   end
@@ -184,6 +199,7 @@ module fau_sched_snoop
   assign snoop_end_lte = target_q;
   assign snoop_block_valid = (state_q == SN_STOP) || (state_q == SN_DRAIN) || (state_q == SN_DATA);
   assign snoop_block_loc = loc;
+  assign snoop_bank_hold = bank_hold_q;
   assign sched_store_snoop.lte = target_q;
   assign sched_store_snoop.loc = loc;
 

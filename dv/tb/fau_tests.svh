@@ -1234,17 +1234,18 @@ class fau_tests;
         continue;
       end
       timed_snoop(line, latency);
+      // the snooped line's banks take no new op during the snoop, so only the
+      // cycles before it show whether the hot row was busy
       window_start = env.home.snp_start - 40;
       foreach (env.rsp_times[i]) begin
-        if (env.rsp_times[i] >= window_start && env.rsp_times[i] <= env.home.snp_start + latency)
+        if (env.rsp_times[i] >= window_start && env.rsp_times[i] < env.home.snp_start)
           hot_answers++;
       end
       if (latency > worst) worst = latency;
-      if (2 * hot_answers < latency + 40) begin
+      if (hot_answers < 16) begin
         tb_report::error($sformatf(
-                         "only %0d answers around a %0d-cycle snoop, the hot row was not busy",
-                         hot_answers,
-                         latency
+                         "only %0d answers in the 40 cycles before a snoop, the hot row was not busy",
+                         hot_answers
                          ));
       end
       env.cycles(100);

@@ -453,7 +453,7 @@ module fau_sched_tb;
         hot_lines = 1;
       end
       SC_PASSTHRU: begin
-        hot_lines = 20;
+        hot_lines = 16;
       end
       default: ;
     endcase

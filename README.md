@@ -117,8 +117,3 @@ make lint elab mutants coverage test reduced
   effect is answered after a later operation on the same bytes. It never
   reports a false pass.
 - Mutant M26 is waived as equivalent by reasoning, not by an eqy proof.
-- `hot_row_bank` answers a snoop next to a hot row after 27 cycles with seed
-  296 at full size (not in `top.list`), and after 27 and 28 cycles with seeds
-  291 and 295 at reduced size, over the 24-cycle limit. The snooped line's
-  last operation waits three cycles for its bank read before the line drains.
-  The reduced list leaves this test out.
