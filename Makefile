@@ -13,7 +13,7 @@ TB_FILES   := $(shell cat dv/tb/tb.f)
 VFLAGS     := --timing --assert -Wno-fatal -Irtl -CFLAGS -O1 --timescale 1ns/1ps \
               --x-assign unique --x-initial unique -j $(JOBS)
 
-.PHONY: all lint elab test test-top test-unit model synth mutants clean
+.PHONY: all lint elab test test-top test-unit model synth mutants formal clean
 
 all: lint elab test
 
@@ -76,6 +76,12 @@ model:
 
 mutants:
 	dv/mutants/run.sh $(BUILD)/mutants
+
+FORMAL_JOBS    ?= 4
+FORMAL_TIMEOUT ?= 300
+
+formal:
+	FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) dv/formal/run.sh $(BUILD)/formal
 
 # coverage builds run one at a time with at most COV_JOBS threads each
 COV        := $(BUILD)/cov

@@ -224,8 +224,52 @@ The target is not yet part of CI. It does not collect cover points
 The scheduler testbench checks its own corner events (see Tests), and the
 store checker's cover property ``c_fill_full`` is not collected.
 
+Formal proofs
+-------------
+
+``make formal`` runs every ``dv/formal/*.sby`` with SymbiYosys in
+``build/formal``, ``FORMAL_JOBS`` at a time (4 by default) and with a limit
+of ``FORMAL_TIMEOUT`` seconds per proof (300 by default). It prints one line
+per proof with its name, mode, depth, engine, result (PASS, FAIL, UNKNOWN,
+TIMEOUT or ERROR) and seconds, then a line with the number passed and
+failed. Any result but PASS fails the target. ``dv/formal/run.sh`` takes proof
+names to run a subset.
+
+Every proof is a pair of files named after the property, ``<name>.sby`` and
+its harness ``<name>.sv``. The harness instantiates the unit or group of units
+that owns the property, reads the reduced-size build (``-DFAU_REDUCED``) and
+drives every input freely within the rules of the interface specification and
+the unit boundaries in the microarchitecture. Those rules are written as
+assumptions about the neighbours, and nothing more is assumed. Reset is
+asserted in the first cycle only. Properties are immediate assertions or a
+clocked ``assert property`` of one expression, because Yosys reads no other
+form. The ``.sby`` file states ``mode`` and, for ``bmc`` and for ``prove``
+with ``smtbmc``, ``depth`` in ``[options]``. Its first ``[engines]`` line is
+the engine that closes the proof, and ``[files]`` lists the sources relative
+to ``dv/formal``. A harness compares with a fixed but free value through an
+input that it assumes stable, and a ``.sby`` file holds one proof without
+tasks. Every property is written again as a concurrent assertion in the
+unit's checker module in ``rtl/chk``, so it is checked in every simulation.
+A proof in ``prove`` mode is unbounded. A ``bmc`` proof holds only up to its
+depth, counted in cycles from reset.
+
+=============================  ==========  ===========================  ================  ========================
+Property                       Unit        Mode, depth, engine          Proof             Also asserted in
+=============================  ==========  ===========================  ================  ========================
+every response taken from a    egress      prove, k-induction depth 4,  fau_egress_once   ``fau_egress_chk``
+source is sent exactly once,               smtbmc bitwuzla
+unchanged, and none is
+invented
+=============================  ==========  ===========================  ================  ========================
+
+The egress proof tracks one response of free value that the sources present
+at most once. Each source keeps a pending response stable, the ALU queue is
+pushed only with a free response slot, and the fabric grants at most 255
+credits beyond those spent. The proof does not cover the order of responses,
+which is free, nor the time a response waits for credits.
+
 Not yet run
 -----------
 
-The SymbiYosys proofs, the gate-level run from an unknown state and the layout
-flow have not been run on this design.
+The gate-level run from an unknown state and the layout flow have not been
+run on this design.

@@ -1,0 +1,18 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DFAU_REDUCED fau_pkg.sv fau_fifo.sv fau_rr_arb.sv fau_egress.sv fau_egress_once.sv --top fau_egress_once
+prep -top fau_egress_once
+memory_map
+
+[files]
+../../rtl/fau_pkg.sv
+../../rtl/fau_fifo.sv
+../../rtl/fau_rr_arb.sv
+../../rtl/fau_egress.sv
+fau_egress_once.sv
