@@ -13,7 +13,7 @@ TB_FILES   := $(shell cat dv/tb/tb.f)
 VFLAGS     := --timing --assert -Wno-fatal -Irtl -CFLAGS -O1 --timescale 1ns/1ps \
               --x-assign unique --x-initial unique -j $(JOBS)
 
-.PHONY: all lint elab test test-top test-unit model synth mutants formal clean
+.PHONY: all lint elab test test-top test-unit model synth mutants mutant-equiv formal clean
 
 all: lint elab test
 
@@ -74,8 +74,11 @@ model:
 	    tail -40 $(BUILD)/model/$$m.log; exit 1; fi; \
 	done
 
-mutants:
+mutants: mutant-equiv
 	dv/mutants/run.sh $(BUILD)/mutants
+
+mutant-equiv:
+	dv/mutants/equiv.sh $(BUILD)/mutants/equiv
 
 FORMAL_JOBS    ?= 4
 FORMAL_TIMEOUT ?= 300

@@ -116,14 +116,28 @@ kill. Each row's test must pass on the unmutated design first. A row whose
 line has moved is applied where its old text now stands, and a row whose old
 text is gone is reported as such. A row may be waived only when the mutant is
 equivalent, with the reason in its test column, and at most two rows may be.
+Before the rows run, ``make mutant-equiv`` (``dv/mutants/equiv.sh``) proves
+every waived row equivalent. It applies the row to a copy of its file, renames
+the copy's module and runs ``dv/mutants/fau_<unit>_equiv.sby``, which drives
+the design and the copy with the same inputs from one reset and asserts that
+every output is equal, data while its valid is high. The proof is unbounded
+(k-induction) and is made at the full size. Registers without a reset start
+equal in both copies.
 
 =========  ==================================================================
 Result     Rows
 =========  ==================================================================
 killed     29
-waived     1 (M26, an allocation clear of a bit that is already clear)
+waived     1 (M26, an allocation clear of a bit that is already clear,
+           proved equivalent by ``fau_agent_equiv``, smtbmc bitwuzla,
+           k-induction depth 2)
 survived   0
 =========  ==================================================================
+
+M26 is not proved with eqy. eqy checks each partition from any state of the
+mutated copy, with matched registers as cut points, while M26 is equivalent
+only in states reachable from reset, where the beat bit of a free tracker is
+clear.
 
 M21 and M25 left the table because the barrier logic they were drawn on was
 rewritten and their lines are gone. M31 and M32 were drawn in their place.
@@ -253,20 +267,68 @@ unit's checker module in ``rtl/chk``, so it is checked in every simulation.
 A proof in ``prove`` mode is unbounded. A ``bmc`` proof holds only up to its
 depth, counted in cycles from reset.
 
-=============================  ==========  ===========================  ================  ========================
-Property                       Unit        Mode, depth, engine          Proof             Also asserted in
-=============================  ==========  ===========================  ================  ========================
-every response taken from a    egress      prove, k-induction depth 4,  fau_egress_once   ``fau_egress_chk``
-source is sent exactly once,               smtbmc bitwuzla
-unchanged, and none is
+=============================  ==========  ===========================  ==================  ===========================
+Property                       Unit        Mode, depth, engine          Proof               Also asserted in
+=============================  ==========  ===========================  ==================  ===========================
+every response taken from a    egress      prove, k-induction depth 4,  fau_egress_once     ``fau_egress_chk``
+source is sent exactly once,               smtbmc bitwuzla                                  (``a_one_per_accept``,
+unchanged, and none is                                                                      ``a_sent_was_taken``)
 invented
-=============================  ==========  ===========================  ================  ========================
+a flit is accepted exactly     ingress     prove, k-induction depth 4,  fau_ingress_credit  ``fau_ingress_chk``
+when it was sent with a                    smtbmc bitwuzla                                  (``a_credit_has_entry``,
+credit, and fabric credits,                                                                 ``a_credit_balance``)
+flit in stage A, entries in
+use and credits owed add up
+to ``NUM_ENTRIES``
+every request buffer entry is  ingress     prove, k-induction depth 4,  fau_ingress_credit  ``fau_ingress_chk``
+allocated while free, handed               smtbmc bitwuzla                                  (``a_alloc_owner_free``,
+off once and freed once, and                                                                ``a_disp_owner_ingress``,
+no entry between allocation                                                                 ``a_own_free_owner_ingress``,
+and hand-off is lost                                                                        ``a_free_map_matches_owner``,
+                                                                                            ``a_nothing_lost``)
+a tracker is allocated while   agent       prove, k-induction depth 4,  fau_agent_tracker   ``fau_agent_chk``
+free, sends one ReadOwn and                smtbmc bitwuzla                                  (``a_alloc_free_tracker``,
+is freed once, by the second                                                                ``a_tracker_alloc_once``,
+beat of its fill, and no two                                                                ``a_fill_forward_expected``,
+trackers hold one line                                                                      ``a_one_tracker_per_line``)
+a snoop is answered once,      agent       prove, abc pdr               fau_agent_snoop     ``fau_agent_chk``
+with its id, a miss in one                                                                  (``a_snprsp_for_open_snoop``,
+beat and a hit in two, and                                                                  ``a_snprsp_hit_beat_order``,
+its last beat leaves within                                                                 ``a_snoop_own_bound``)
+4 cycles of the agent's own
+after it was taken
+=============================  ==========  ===========================  ==================  ===========================
 
-The egress proof tracks one response of free value that the sources present
-at most once. Each source keeps a pending response stable, the ALU queue is
-pushed only with a free response slot, and the fabric grants at most 255
-credits beyond those spent. The proof does not cover the order of responses,
-which is free, nor the time a response waits for credits.
+Each proof covers its unit alone, and the rules it assumes of the neighbours
+are listed below. No proof follows a request from the fabric to its response
+through the whole block. That every accepted request gets exactly one
+response rests on the ingress and egress proofs together with the top-level
+scoreboard, which checks it in every test.
+
+``fau_egress_once``
+   The proof tracks one response of free value that the sources present at
+   most once. Each source keeps a pending response stable, the ALU queue is
+   pushed only with a free response slot, and the fabric grants at most 255
+   credits beyond those spent. It does not cover the order of responses,
+   which is free, nor the time a response waits for credits.
+``fau_ingress_credit``
+   The fabric may send a flit in any cycle, with or without a credit, and the
+   region table, the hold and every ready are free. The scheduler frees only
+   entries handed to it, each once, and never one entry on both free ports in
+   one cycle. The proof does not cover the checks, the routing decision or the
+   contents of the request buffer.
+``fau_agent_tracker``
+   The home may send any fill beat, keeping it stable until taken. The
+   scheduler asks for a line once per line table entry until the second beat
+   of its fill has passed to the store, and no two entries ask for one line.
+   The proof does not cover CompAck, write-backs or the contents of a fill.
+``fau_agent_snoop``
+   Cycles in which the agent waits for the scheduler's hand-off or verdict,
+   for a beat from the store or for the home to take a response beat do not
+   count toward the 4 cycles. The scheduler answers only a snoop it took, and
+   the store sends two beats, in order, only after a hit. The latency of the
+   scheduler and the store, and so the 24-cycle limit of the whole block, is
+   not covered (see ``perf_snoop_latency``).
 
 Not yet run
 -----------

@@ -33,6 +33,7 @@ module fau_agent_chk
     input logic         [LINE_W-1:0] agent_sched_snoop_line,
     input logic                      sched_agent_snoop_ready,
     input logic                      sched_agent_snoop_res_valid,
+    input fau_snp_res_e              sched_agent_snoop_res,
 
     input logic           agent_store_fill_valid,
     input fau_fill_beat_t agent_store_fill,
@@ -49,15 +50,15 @@ module fau_agent_chk
 );
 
   // readowns in scheduler order, as the agent keeps that order
-  fau_readown_t                    readown_queue     [           $];
+  fau_readown_t                    readown_queue      [           $];
   fau_readown_t                    readown_sent;
-  logic         [       LTE_W-1:0] tracker_lte_q     [NUM_TRACKERS];
-  logic         [       WAY_W-1:0] tracker_way_q     [NUM_TRACKERS];
+  logic         [       LTE_W-1:0] tracker_lte_q      [NUM_TRACKERS];
+  logic         [       WAY_W-1:0] tracker_way_q      [NUM_TRACKERS];
 
   // home-side view of the trackers
   logic         [NUM_TRACKERS-1:0] outstanding_q;
   logic         [NUM_TRACKERS-1:0] next_beat_q;
-  logic         [      LINE_W-1:0] tracker_line_q    [NUM_TRACKERS];
+  logic         [      LINE_W-1:0] tracker_line_q     [NUM_TRACKERS];
   logic                            req_take;
   logic                            fill_take;
   logic                            fill_forward;
@@ -65,6 +66,7 @@ module fau_agent_chk
   logic                            fill_expected;
   logic         [      LINE_W-1:0] fill_line;
   logic         [      ADDR_W-1:0] drop_addr;
+  logic                            tracker_line_clash;
 
   // snoop bookkeeping
   logic                            snoop_open_q;
@@ -76,11 +78,18 @@ module fau_agent_chk
   logic                            store_snp_take;
   logic                            store_snp_beat_q;
 
+  // agent's own cycles on an open snoop
+  localparam int unsigned SNOOP_OWN_BOUND = 4;
+  logic              snoop_data_q;
+  logic              snoop_waiting;
+  logic [       7:0] snoop_own_q;
+  logic              snoop_last_beat;
+
   // write-back order
-  logic                            wb_take;
-  logic                            wb_second_q;
-  logic         [      LINE_W-1:0] wb_line_q;
-  logic                            wb_dirty_q;
+  logic              wb_take;
+  logic              wb_second_q;
+  logic [LINE_W-1:0] wb_line_q;
+  logic              wb_dirty_q;
 
   assign req_take = fau_home_req_valid && home_fau_req_ready;
   assign fill_take = home_fau_fill_valid && fau_home_fill_ready;
@@ -130,6 +139,19 @@ module fau_agent_chk
     if (readown_queue.size() != 0) readown_sent = readown_queue[0];
   end
 
+  // two trackers on one line, the pending ReadOwn included
+  always_comb begin
+    tracker_line_clash = 1'b0;
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      if (outstanding_q[t] && fau_home_req_valid && (tracker_line_q[t] == fau_home_req.line))
+        tracker_line_clash = 1'b1;
+      for (int u = t + 1; u < NUM_TRACKERS; u++) begin
+        if (outstanding_q[t] && outstanding_q[u] && (tracker_line_q[t] == tracker_line_q[u]))
+          tracker_line_clash = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (req_take && (fau_home_req.trk < TRK_W'(NUM_TRACKERS))) begin
       tracker_line_q[fau_home_req.trk] <= fau_home_req.line;
@@ -160,6 +182,26 @@ module fau_agent_chk
     end
   end
 
+  // cycles spent waiting for the scheduler, the store or the home do not count
+  assign snoop_last_beat = snprsp_take && (!fau_home_snprsp.hit || fau_home_snprsp.beat);
+  assign snoop_waiting = (agent_sched_snoop_valid && !sched_agent_snoop_ready)
+                      || (snoop_at_sched_q && !sched_agent_snoop_res_valid)
+                      || (snoop_data_q && !store_agent_snp_valid)
+                      || (fau_home_snprsp_valid && !home_fau_snprsp_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_data_q <= 1'b0;
+      snoop_own_q  <= '0;
+    end else begin
+      if (sched_agent_snoop_res_valid && snoop_at_sched_q)
+        snoop_data_q <= (sched_agent_snoop_res == SNP_HIT);
+      if (store_snp_take && store_agent_snp.beat) snoop_data_q <= 1'b0;
+      if (snoop_last_beat) snoop_own_q <= '0;
+      else if (snoop_open_q && !snoop_waiting) snoop_own_q <= snoop_own_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_second_q <= 1'b0;
@@ -187,6 +229,14 @@ module fau_agent_chk
   a_req_tracker_not_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
     req_take |-> !outstanding_q[fau_home_req.trk]);
+
+  a_tracker_alloc_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tracker_busy_q == (outstanding_q | ((fau_home_req_valid && (fau_home_req.trk < TRK_W'(NUM_TRACKERS))) ?
+        NUM_TRACKERS'(1) << fau_home_req.trk : '0)));
+
+  a_one_tracker_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !tracker_line_clash);
 
   a_req_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -267,6 +317,9 @@ module fau_agent_chk
         fau_home_snprsp.data == $past(
       store_agent_snp.data
   ));
+
+  a_snoop_own_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_own_q <= 8'(SNOOP_OWN_BOUND));
 
   a_snoop_closed_before_next :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -374,6 +427,7 @@ bind fau_agent fau_agent_chk u_fau_agent_chk (
     .agent_sched_snoop_line     (agent_sched_snoop_line),
     .sched_agent_snoop_ready    (sched_agent_snoop_ready),
     .sched_agent_snoop_res_valid(sched_agent_snoop_res_valid),
+    .sched_agent_snoop_res      (sched_agent_snoop_res),
     .agent_store_fill_valid     (agent_store_fill_valid),
     .agent_store_fill           (agent_store_fill),
     .store_agent_fill_ready     (store_agent_fill_ready),

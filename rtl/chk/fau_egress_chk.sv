@@ -9,8 +9,10 @@ module fau_egress_chk
     input logic                        rst_n,
     input logic                        ready,
     input logic                        fau_fab_rsp_valid,
+    input fau_rsp_t                    fau_fab_rsp,
     input logic                        fab_fau_rsp_credit,
     input logic                        alu_egress_rsp_valid,
+    input fau_rsp_t                    alu_egress_rsp,
     input logic                        alu_push_ready,
     input logic                        egress_sched_slot_ret,
     input logic                        sched_egress_rsp_valid,
@@ -32,8 +34,12 @@ module fau_egress_chk
     input logic     [  SKID_CNT_W-1:0] sync_count
 );
 
-  logic [31:0] outstanding_q;
-  logic [ 2:0] accepted;
+  logic        [31:0] outstanding_q;
+  logic        [ 2:0] accepted;
+
+  // responses taken and not yet sent, counted per value
+  int unsigned        held_q        [fau_rsp_t];
+  logic               sent_was_held;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -50,6 +56,32 @@ module fau_egress_chk
     if (!rst_n) outstanding_q <= '0;
     else outstanding_q <= outstanding_q + 32'(accepted) - 32'(fau_fab_rsp_valid);
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q.delete();
+    end else begin
+      if (alu_egress_rsp_valid) held_q[alu_egress_rsp] = held_q[alu_egress_rsp] + 1;
+      if (sched_egress_rsp_valid && egress_sched_rsp_ready)
+        held_q[sched_egress_rsp] = held_q[sched_egress_rsp] + 1;
+      if (ingress_egress_rsp_valid && egress_ingress_rsp_ready)
+        held_q[ingress_egress_rsp] = held_q[ingress_egress_rsp] + 1;
+      if (sync_egress_rsp_valid && egress_sync_rsp_ready)
+        held_q[sync_egress_rsp] = held_q[sync_egress_rsp] + 1;
+      if (fau_fab_rsp_valid && held_q.exists(fau_fab_rsp)) begin
+        if (held_q[fau_fab_rsp] == 1) held_q.delete(fau_fab_rsp);
+        else held_q[fau_fab_rsp] = held_q[fau_fab_rsp] - 1;
+      end
+    end
+  end
+
+  always_comb begin
+    sent_was_held = held_q.exists(fau_fab_rsp);
+  end
+
+  // a response leaves only as often as it was taken, unchanged
+  a_sent_was_taken :
+  assert property (fau_fab_rsp_valid |-> sent_was_held);
 
   a_one_per_accept :
   assert property (outstanding_q == (32'(alu_count) + 32'(sched_count) + 32'(ingress_count)
@@ -109,8 +141,10 @@ bind fau_egress fau_egress_chk u_egress_chk (
     .rst_n                   (rst_n),
     .ready                   (ready),
     .fau_fab_rsp_valid       (fau_fab_rsp_valid),
+    .fau_fab_rsp             (fau_fab_rsp),
     .fab_fau_rsp_credit      (fab_fau_rsp_credit),
     .alu_egress_rsp_valid    (alu_egress_rsp_valid),
+    .alu_egress_rsp          (alu_egress_rsp),
     .alu_push_ready          (alu_push_ready),
     .egress_sched_slot_ret   (egress_sched_slot_ret),
     .sched_egress_rsp_valid  (sched_egress_rsp_valid),

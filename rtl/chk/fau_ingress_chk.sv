@@ -36,8 +36,52 @@ module fau_ingress_chk
     input logic                           sync_ingress_bar_ready,
     input logic                           ingress_egress_rsp_valid,
     input fau_rsp_t                       ingress_egress_rsp,
-    input logic                           egress_ingress_rsp_ready
+    input logic                           egress_ingress_rsp_ready,
+    input logic         [            1:0] pf_count,
+    input logic                           d_valid_q,
+    input logic                           r_valid_q,
+    input logic                           t_valid_q,
+    input logic                           t_skid_valid_q
 );
+
+  typedef enum logic [1:0] {
+    OWN_FREE    = 2'd0,
+    OWN_INGRESS = 2'd1,
+    OWN_SCHED   = 2'd2
+  } owner_e;
+
+  owner_e                   owner_q        [NUM_ENTRIES];
+  logic                     disp_fire;
+  logic   [   CREDIT_W-1:0] ingress_count;
+  logic   [NUM_ENTRIES-1:0] owner_free;
+  logic   [   CREDIT_W-1:0] pipeline_count;
+
+  // owner of every request buffer entry
+  assign disp_fire = ingress_sched_disp_valid && sched_ingress_disp_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < NUM_ENTRIES; e++) owner_q[e] <= OWN_FREE;
+    end else begin
+      if (own_free_valid) owner_q[own_free_entry] <= OWN_FREE;
+      if (sched_ingress_free_valid) owner_q[sched_ingress_free_entry] <= OWN_FREE;
+      if (sched_ingress_merge_free_valid) owner_q[sched_ingress_merge_free_entry] <= OWN_FREE;
+      if (disp_fire) owner_q[ingress_sched_disp.entry] <= OWN_SCHED;
+      if (a_accept) owner_q[alloc_entry] <= OWN_INGRESS;
+    end
+  end
+
+  always_comb begin
+    ingress_count = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      ingress_count = ingress_count + CREDIT_W'(owner_q[e] == OWN_INGRESS);
+      owner_free[e] = (owner_q[e] == OWN_FREE);
+    end
+  end
+
+  assign pipeline_count = aq_count_q + CREDIT_W'(aq_inflight_q) + CREDIT_W'(pf_count)
+                        + CREDIT_W'(d_valid_q) + CREDIT_W'(r_valid_q) + CREDIT_W'(t_valid_q)
+                        + CREDIT_W'(t_skid_valid_q);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -96,6 +140,29 @@ module fau_ingress_chk
   a_free_distinct_merge_own :
   assert property ((sched_ingress_merge_free_valid && own_free_valid)
                    |-> (sched_ingress_merge_free_entry != own_free_entry));
+
+  // each allocation is handed off once and freed once
+  a_alloc_owner_free :
+  assert property (a_accept |-> (owner_q[alloc_entry] == OWN_FREE));
+
+  a_disp_owner_ingress :
+  assert property (disp_fire |-> (owner_q[ingress_sched_disp.entry] == OWN_INGRESS));
+
+  a_own_free_owner_ingress :
+  assert property (own_free_valid |-> (owner_q[own_free_entry] == OWN_INGRESS));
+
+  a_sched_free_owner_sched :
+  assert property (sched_ingress_free_valid |-> (owner_q[sched_ingress_free_entry] == OWN_SCHED));
+
+  a_merge_free_owner_sched :
+  assert property (sched_ingress_merge_free_valid
+                   |-> (owner_q[sched_ingress_merge_free_entry] == OWN_SCHED));
+
+  a_free_map_matches_owner :
+  assert property (free_q == owner_free);
+
+  a_nothing_lost :
+  assert property (pipeline_count == ingress_count);
 
   // hold and log
   a_hold_stops_compare :
@@ -175,5 +242,10 @@ bind fau_ingress fau_ingress_chk u_ingress_chk (
     .sync_ingress_bar_ready        (sync_ingress_bar_ready),
     .ingress_egress_rsp_valid      (ingress_egress_rsp_valid),
     .ingress_egress_rsp            (ingress_egress_rsp),
-    .egress_ingress_rsp_ready      (egress_ingress_rsp_ready)
+    .egress_ingress_rsp_ready      (egress_ingress_rsp_ready),
+    .pf_count                      (pf_count),
+    .d_valid_q                     (d_valid_q),
+    .r_valid_q                     (r_valid_q),
+    .t_valid_q                     (t_valid_q),
+    .t_skid_valid_q                (t_skid_valid_q)
 );

@@ -58,7 +58,7 @@ with `read_slang`, slang, and for `make model` the Debian package rumur, which
 the target installs if it is missing.
 
 ```
-make lint elab mutants coverage test
+make lint elab mutants coverage formal test
 ```
 
 | target      | what it does                                                     |
@@ -66,7 +66,8 @@ make lint elab mutants coverage test
 | `lint`      | Verilator `-Wall` and slang on the shipped build, waivers in `rtl/lint.vlt` |
 | `elab`      | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `test`      | top-level and unit testbenches, every line of `dv/tests/cases/*.list` |
-| `mutants`   | the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` |
+| `mutants`   | the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, and the equivalence proof of each waived one (`mutant-equiv`) |
+| `formal`    | SymbiYosys proofs of `dv/formal/*.sby` at reduced sizes |
 | `coverage`  | line and branch coverage of `rtl/` over every test list, at least 90% |
 | `model`     | the two Murphi models (outside CI)                               |
 | `synth`     | OpenROAD flow synthesis for ASAP7 and timing before placement (outside CI) |
@@ -104,8 +105,8 @@ make lint elab mutants coverage test
   decisions, a path from the ALU stages through the scheduler into the store's
   lookup and merge decision failed by 687 ps. No placed or routed timing
   exists yet.
-- The SymbiYosys proofs, the gate-level run from an unknown state and
-  `make pnr` do not exist yet. Coverage has no cover points of the test plan
+- The gate-level run from an unknown state and `make pnr` do not exist
+  yet. Coverage has no cover points of the test plan
   yet, only line and branch figures.
 - The `fau_home` and `fau_pipe` models leave out the synchronization unit, the
   reset of the pipeline, egress credits, pressure on partial slots and real
@@ -115,4 +116,7 @@ make lint elab mutants coverage test
 - The reference model can report a false failure when an operation with no
   effect is answered after a later operation on the same bytes. It never
   reports a false pass.
-- Mutant M26 is waived as equivalent by reasoning, not by an eqy proof.
+- Mutant M26 is proved equivalent by a SymbiYosys comparison of the agent
+  and its mutated copy from reset (`make mutant-equiv`), not by eqy. eqy
+  compares partitions from any state of the mutated copy, and M26 is
+  equivalent only in states reachable from reset.
