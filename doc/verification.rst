@@ -274,6 +274,10 @@ every response taken from a    egress      prove, k-induction depth 4,  fau_egre
 source is sent exactly once,               smtbmc bitwuzla                                  (``a_one_per_accept``,
 unchanged, and none is                                                                      ``a_sent_was_taken``)
 invented
+a source with a pending        egress      prove, abc pdr               fau_egress_fair     ``fau_egress_chk``
+response is granted before                                                                  (``a_source_served``)
+more than 3 responses of
+other sources leave
 a flit is accepted exactly     ingress     prove, k-induction depth 4,  fau_ingress_credit  ``fau_ingress_chk``
 when it was sent with a                    smtbmc bitwuzla                                  (``a_credit_has_entry``,
 credit, and fabric credits,                                                                 ``a_credit_balance``)
@@ -286,6 +290,11 @@ off once and freed once, and                                                    
 no entry between allocation                                                                 ``a_own_free_owner_ingress``,
 and hand-off is lost                                                                        ``a_free_map_matches_owner``,
                                                                                             ``a_nothing_lost``)
+an accepted request leaves     ingress,    prove, k-induction depth 4,  fau_error_once      ``fau_ingress_chk``
+ingress once, and a request    egress      smtbmc bitwuzla                                  (``a_hand_off_was_accepted``),
+that fails its checks gets                                                                  ``fau_egress_chk``
+exactly one response, with                                                                  (``a_sent_was_taken``)
+its requester id and tag
 a tracker is allocated while   agent       prove, k-induction depth 4,  fau_agent_tracker   ``fau_agent_chk``
 free, sends one ReadOwn and                smtbmc bitwuzla                                  (``a_alloc_free_tracker``,
 is freed once, by the second                                                                ``a_tracker_alloc_once``,
@@ -299,11 +308,12 @@ its last beat leaves within                                                     
 after it was taken
 =============================  ==========  ===========================  ==================  ===========================
 
-Each proof covers its unit alone, and the rules it assumes of the neighbours
-are listed below. No proof follows a request from the fabric to its response
-through the whole block. That every accepted request gets exactly one
-response rests on the ingress and egress proofs together with the top-level
-scoreboard, which checks it in every test.
+Each proof covers the units named in the table, and the rules it assumes of
+the neighbours are listed below. No proof follows a request from the fabric to
+its response through the scheduler, the ALU or the synchronization unit. That
+every accepted request gets exactly one response is proved for requests that
+fail their checks (``fau_error_once``). For the others it rests on the unit
+proofs together with the top-level scoreboard, which checks it in every test.
 
 ``fau_egress_once``
    The proof tracks one response of free value that the sources present at
@@ -311,12 +321,22 @@ scoreboard, which checks it in every test.
    pushed only with a free response slot, and the fabric grants at most 255
    credits beyond those spent. It does not cover the order of responses,
    which is free, nor the time a response waits for credits.
+``fau_egress_fair``
+   The assumptions are those of ``fau_egress_once``. With the order kept in
+   each queue, a response behind ``n`` others in its queue leaves within
+   ``4(n + 1) - 1`` sends, but only the bound per source is proved.
 ``fau_ingress_credit``
    The fabric may send a flit in any cycle, with or without a credit, and the
    region table, the hold and every ready are free. The scheduler frees only
    entries handed to it, each once, and never one entry on both free ports in
    one cycle. The proof does not cover the checks, the routing decision or the
    contents of the request buffer.
+``fau_error_once``
+   Ingress and egress are proved together, with the rules of both proofs
+   above. One requester id and tag of free value is used by at most one
+   flit, and the ALU, the scheduler and the synchronization unit never answer
+   it, so the proof says nothing about responses to requests that were handed
+   on. Which checks a request fails is not covered.
 ``fau_agent_tracker``
    The home may send any fill beat, keeping it stable until taken. The
    scheduler asks for a line once per line table entry until the second beat

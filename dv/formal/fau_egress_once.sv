@@ -17,8 +17,6 @@ module fau_egress_once
 );
 
   localparam int unsigned SLOT_CNT_W = $clog2(ALU_RSP_SLOTS + 1);
-  localparam int unsigned WAIT_W = 8;
-  localparam int unsigned SEND_BOUND = 4 * ALU_RSP_SLOTS - 1;
 
   logic                        fau_fab_rsp_valid;
   fau_rsp_t                    fau_fab_rsp;
@@ -35,7 +33,6 @@ module fau_egress_once
   logic                        token_send;
   logic     [  SLOT_CNT_W-1:0] alu_held_q;
   logic     [RSP_CREDIT_W-1:0] fabric_credit_q;
-  logic     [      WAIT_W-1:0] wait_q;
   logic     [            31:0] outstanding_q;
   logic     [             2:0] accepted;
 
@@ -145,11 +142,9 @@ module fau_egress_once
     if (!rst_n) begin
       token_seen_q <= 1'b0;
       token_sent_q <= 1'b0;
-      wait_q       <= '0;
     end else begin
       if (token_in) token_seen_q <= 1'b1;
       if (token_send) token_sent_q <= 1'b1;
-      if (token_seen_q && !token_sent_q && u_dut.send && !token_send) wait_q <= wait_q + 1'b1;
     end
   end
 

@@ -79,6 +79,20 @@ module fau_egress_chk
     sent_was_held = held_q.exists(fau_fab_rsp);
   end
 
+  // sends that passed over a source with a pending response
+  logic [NUM_SOURCES-1:0][7:0] passed_q;
+
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) passed_q[s] <= '0;
+      else if ((send && grant[s]) || !src_valid[s]) passed_q[s] <= '0;
+      else if (send) passed_q[s] <= passed_q[s] + 1'b1;
+    end
+
+    a_source_served :
+    assert property (passed_q[s] <= 8'(NUM_SOURCES - 1));
+  end
+
   // a response leaves only as often as it was taken, unchanged
   a_sent_was_taken :
   assert property (fau_fab_rsp_valid |-> sent_was_held);

@@ -3,45 +3,46 @@ module fau_ingress_chk
 #(
     localparam int unsigned CREDIT_W = $clog2(NUM_ENTRIES + 1)
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           ready,
-    input logic                           fau_fab_req_credit,
-    input logic                           a_valid_q,
-    input logic                           a_accept,
-    input logic                           a_drop,
-    input logic         [    ENTRY_W-1:0] alloc_entry,
-    input logic         [NUM_ENTRIES-1:0] free_q,
-    input logic         [   CREDIT_W-1:0] fab_credit_q,
-    input logic                           credit_d_q,
-    input logic         [   CREDIT_W-1:0] owed_q,
-    input logic         [   CREDIT_W-1:0] aq_count_q,
-    input logic                           aq_inflight_q,
-    input logic                           pf_push_ready,
-    input logic                           regs_ingress_hold,
-    input logic                           d_move,
-    input logic                           r_move,
-    input logic                           r_fail,
-    input logic                           sched_ingress_free_valid,
-    input logic         [    ENTRY_W-1:0] sched_ingress_free_entry,
-    input logic                           sched_ingress_merge_free_valid,
-    input logic         [    ENTRY_W-1:0] sched_ingress_merge_free_entry,
-    input logic                           own_free_valid,
-    input logic         [    ENTRY_W-1:0] own_free_entry,
-    input logic                           ingress_sched_disp_valid,
-    input fau_disp_t                      ingress_sched_disp,
-    input logic                           sched_ingress_disp_ready,
-    input logic                           ingress_sync_bar_valid,
-    input fau_bar_req_t                   ingress_sync_bar,
-    input logic                           sync_ingress_bar_ready,
-    input logic                           ingress_egress_rsp_valid,
-    input fau_rsp_t                       ingress_egress_rsp,
-    input logic                           egress_ingress_rsp_ready,
-    input logic         [            1:0] pf_count,
-    input logic                           d_valid_q,
-    input logic                           r_valid_q,
-    input logic                           t_valid_q,
-    input logic                           t_skid_valid_q
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            ready,
+    input logic                            fau_fab_req_credit,
+    input logic                            a_valid_q,
+    input logic                            a_accept,
+    input logic                            a_drop,
+    input logic          [    ENTRY_W-1:0] alloc_entry,
+    input logic          [NUM_ENTRIES-1:0] free_q,
+    input logic          [   CREDIT_W-1:0] fab_credit_q,
+    input logic                            credit_d_q,
+    input logic          [   CREDIT_W-1:0] owed_q,
+    input logic          [   CREDIT_W-1:0] aq_count_q,
+    input logic                            aq_inflight_q,
+    input logic                            pf_push_ready,
+    input logic                            regs_ingress_hold,
+    input logic                            d_move,
+    input logic                            r_move,
+    input logic                            r_fail,
+    input logic                            sched_ingress_free_valid,
+    input logic          [    ENTRY_W-1:0] sched_ingress_free_entry,
+    input logic                            sched_ingress_merge_free_valid,
+    input logic          [    ENTRY_W-1:0] sched_ingress_merge_free_entry,
+    input logic                            own_free_valid,
+    input logic          [    ENTRY_W-1:0] own_free_entry,
+    input logic                            ingress_sched_disp_valid,
+    input fau_disp_t                       ingress_sched_disp,
+    input logic                            sched_ingress_disp_ready,
+    input logic                            ingress_sync_bar_valid,
+    input fau_bar_req_t                    ingress_sync_bar,
+    input logic                            sync_ingress_bar_ready,
+    input logic                            ingress_egress_rsp_valid,
+    input fau_rsp_t                        ingress_egress_rsp,
+    input logic                            egress_ingress_rsp_ready,
+    input logic          [            1:0] pf_count,
+    input logic                            d_valid_q,
+    input logic                            r_valid_q,
+    input logic                            t_valid_q,
+    input logic                            t_skid_valid_q,
+    input fau_req_flit_t                   a_flit_q
 );
 
   typedef enum logic [1:0] {
@@ -50,11 +51,45 @@ module fau_ingress_chk
     OWN_SCHED   = 2'd2
   } owner_e;
 
-  owner_e                   owner_q        [NUM_ENTRIES];
-  logic                     disp_fire;
-  logic   [   CREDIT_W-1:0] ingress_count;
-  logic   [NUM_ENTRIES-1:0] owner_free;
-  logic   [   CREDIT_W-1:0] pipeline_count;
+  owner_e                        owner_q        [NUM_ENTRIES];
+  logic                          disp_fire;
+  logic        [   CREDIT_W-1:0] ingress_count;
+  logic        [NUM_ENTRIES-1:0] owner_free;
+  logic        [   CREDIT_W-1:0] pipeline_count;
+
+  // requests accepted and not yet handed off, counted per requester id and tag
+  int unsigned                   held_id_q      [logic         [RID_W+TAG_W-1:0]];
+  logic                          hand_off;
+  logic                          hand_off_known;
+  logic        [RID_W+TAG_W-1:0] hand_off_id;
+
+  always_comb begin
+    hand_off    = 1'b1;
+    hand_off_id = '0;
+    if (ingress_sched_disp_valid && sched_ingress_disp_ready)
+      hand_off_id = {ingress_sched_disp.rid, ingress_sched_disp.tag};
+    else if (ingress_sync_bar_valid && sync_ingress_bar_ready)
+      hand_off_id = {ingress_sync_bar.rid, ingress_sync_bar.tag};
+    else if (ingress_egress_rsp_valid && egress_ingress_rsp_ready)
+      hand_off_id = {ingress_egress_rsp.rid, ingress_egress_rsp.tag};
+    else hand_off = 1'b0;
+  end
+
+  always_comb begin
+    hand_off_known = held_id_q.exists(hand_off_id);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_id_q.delete();
+    end else begin
+      if (a_accept) held_id_q[{a_flit_q.hdr.rid, a_flit_q.hdr.tag}]++;
+      if (hand_off && held_id_q.exists(hand_off_id)) begin
+        if (held_id_q[hand_off_id] == 1) held_id_q.delete(hand_off_id);
+        else held_id_q[hand_off_id]--;
+      end
+    end
+  end
 
   // owner of every request buffer entry
   assign disp_fire = ingress_sched_disp_valid && sched_ingress_disp_ready;
@@ -161,6 +196,9 @@ module fau_ingress_chk
   a_free_map_matches_owner :
   assert property (free_q == owner_free);
 
+  a_hand_off_was_accepted :
+  assert property (hand_off |-> hand_off_known);
+
   a_nothing_lost :
   assert property (pipeline_count == ingress_count);
 
@@ -247,5 +285,6 @@ bind fau_ingress fau_ingress_chk u_ingress_chk (
     .d_valid_q                     (d_valid_q),
     .r_valid_q                     (r_valid_q),
     .t_valid_q                     (t_valid_q),
-    .t_skid_valid_q                (t_skid_valid_q)
+    .t_skid_valid_q                (t_skid_valid_q),
+    .a_flit_q                      (a_flit_q)
 );
