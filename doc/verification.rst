@@ -300,6 +300,10 @@ free, sends one ReadOwn and                smtbmc bitwuzla                      
 is freed once, by the second                                                                ``a_tracker_alloc_once``,
 beat of its fill, and no two                                                                ``a_fill_forward_expected``,
 trackers hold one line                                                                      ``a_one_tracker_per_line``)
+every write-back beat taken    agent       prove, abc pdr               fau_agent_wb        ``fau_agent_chk``
+from the store is sent to the                                                               (``a_wb_no_overwrite``,
+home once and unchanged, and                                                                ``a_wb_passed_once``,
+none is invented                                                                            ``a_wb_unchanged``)
 a snoop is answered once,      agent       prove, abc pdr               fau_agent_snoop     ``fau_agent_chk``
 with its id, a miss in one                                                                  (``a_snprsp_for_open_snoop``,
 beat and a hit in two, and                                                                  ``a_snprsp_hit_beat_order``,
@@ -342,6 +346,10 @@ proofs together with the top-level scoreboard, which checks it in every test.
    scheduler asks for a line once per line table entry until the second beat
    of its fill has passed to the store, and no two entries ask for one line.
    The proof does not cover CompAck, write-backs or the contents of a fill.
+``fau_agent_wb``
+   The store keeps a pending beat unchanged, and the home may refuse beats
+   for any time. The proof does not cover the beat order or the line of a
+   write-back, which ``fau_agent_chk`` checks in simulation.
 ``fau_agent_snoop``
    Cycles in which the agent waits for the scheduler's hand-off or verdict,
    for a beat from the store or for the home to take a response beat do not

@@ -38,6 +38,9 @@ module fau_agent_chk
     input logic           agent_store_fill_valid,
     input fau_fill_beat_t agent_store_fill,
     input logic           store_agent_fill_ready,
+    input logic           store_agent_wb_valid,
+    input fau_wb_t        store_agent_wb,
+    input logic           agent_store_wb_ready,
     input logic           store_agent_snp_valid,
     input fau_line_beat_t store_agent_snp,
     input logic           agent_store_snp_ready,
@@ -80,16 +83,21 @@ module fau_agent_chk
 
   // agent's own cycles on an open snoop
   localparam int unsigned SNOOP_OWN_BOUND = 4;
-  logic              snoop_data_q;
-  logic              snoop_waiting;
-  logic [       7:0] snoop_own_q;
-  logic              snoop_last_beat;
+  logic                 snoop_data_q;
+  logic                 snoop_waiting;
+  logic    [       7:0] snoop_own_q;
+  logic                 snoop_last_beat;
+
+  // the write-back beat held between the store and the home
+  logic                 wb_store_take;
+  logic                 wb_held_valid_q;
+  fau_wb_t              wb_held_q;
 
   // write-back order
-  logic              wb_take;
-  logic              wb_second_q;
-  logic [LINE_W-1:0] wb_line_q;
-  logic              wb_dirty_q;
+  logic                 wb_take;
+  logic                 wb_second_q;
+  logic    [LINE_W-1:0] wb_line_q;
+  logic                 wb_dirty_q;
 
   assign req_take = fau_home_req_valid && home_fau_req_ready;
   assign fill_take = home_fau_fill_valid && fau_home_fill_ready;
@@ -180,6 +188,17 @@ module fau_agent_chk
       end
       if (store_snp_take) store_snp_beat_q <= !store_agent_snp.beat;
     end
+  end
+
+  assign wb_store_take = store_agent_wb_valid && agent_store_wb_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wb_held_valid_q <= 1'b0;
+    else if (wb_store_take || wb_take) wb_held_valid_q <= wb_store_take;
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_store_take) wb_held_q <= store_agent_wb;
   end
 
   // cycles spent waiting for the scheduler, the store or the home do not count
@@ -325,6 +344,18 @@ module fau_agent_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     snprsp_take && (!fau_home_snprsp.hit || fau_home_snprsp.beat) |=> !fau_home_snprsp_valid);
 
+  // write-back beats pass once and unchanged
+  a_wb_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wb_store_take |-> !wb_held_valid_q || wb_take);
+
+  a_wb_passed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fau_home_wb_valid == wb_held_valid_q);
+
+  a_wb_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fau_home_wb_valid |-> fau_home_wb == wb_held_q);
+
   // write-back order
   a_wb_beat_order :
   assert property (@(posedge clk) disable iff (!rst_n) wb_take |-> fau_home_wb.beat == wb_second_q);
@@ -431,6 +462,9 @@ bind fau_agent fau_agent_chk u_fau_agent_chk (
     .agent_store_fill_valid     (agent_store_fill_valid),
     .agent_store_fill           (agent_store_fill),
     .store_agent_fill_ready     (store_agent_fill_ready),
+    .store_agent_wb_valid       (store_agent_wb_valid),
+    .store_agent_wb             (store_agent_wb),
+    .agent_store_wb_ready       (agent_store_wb_ready),
     .store_agent_snp_valid      (store_agent_snp_valid),
     .store_agent_snp            (store_agent_snp),
     .agent_store_snp_ready      (agent_store_snp_ready),
