@@ -249,10 +249,11 @@ TIMEOUT or ERROR) and seconds, then a line with the number passed and
 failed. Any result but PASS fails the target. ``dv/formal/run.sh`` takes proof
 names to run a subset.
 
-Every proof is a pair of files named after the property, ``<name>.sby`` and
+Every proof is a pair of files named after the proof, ``<name>.sby`` and
 its harness ``<name>.sv``. The harness instantiates the unit or group of units
-that owns the property, reads the reduced-size build (``-DFAU_REDUCED``) and
-drives every input freely within the rules of the interface specification and
+that owns the property, reads the reduced-size build (``-DFAU_REDUCED``) with
+the simulation models of the RAM wrappers (``-USYNTHESIS``, because
+``read_slang`` defines ``SYNTHESIS``) and drives every input freely within the rules of the interface specification and
 the unit boundaries in the microarchitecture. Those rules are written as
 assumptions about the neighbours, and nothing more is assumed. Reset is
 asserted in the first cycle only. Properties are immediate assertions or a

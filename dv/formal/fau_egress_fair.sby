@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DFAU_REDUCED fau_pkg.sv fau_fifo.sv fau_rr_arb.sv fau_egress.sv fau_egress_fair.sv --top fau_egress_fair
+read_slang -DFAU_REDUCED -USYNTHESIS fau_pkg.sv fau_fifo.sv fau_rr_arb.sv fau_egress.sv fau_egress_fair.sv --top fau_egress_fair
 prep -top fau_egress_fair
 memory_map
 

@@ -6,7 +6,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -DFAU_REDUCED fau_pkg.sv fau_fifo.sv fau_rr_arb.sv fau_egress.sv fau_egress_once.sv --top fau_egress_once
+read_slang -DFAU_REDUCED -USYNTHESIS fau_pkg.sv fau_fifo.sv fau_rr_arb.sv fau_egress.sv fau_egress_once.sv --top fau_egress_once
 prep -top fau_egress_once
 memory_map
 
