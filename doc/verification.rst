@@ -301,6 +301,11 @@ free, sends one ReadOwn and                smtbmc bitwuzla                      
 is freed once, by the second                                                                ``a_tracker_alloc_once``,
 beat of its fill, and no two                                                                ``a_fill_forward_expected``,
 trackers hold one line                                                                      ``a_one_tracker_per_line``)
+every CompAck the scheduler    agent       prove, k-induction depth 4,  fau_agent_compack   ``fau_agent_chk``
+asks for is sent to the home               smtbmc bitwuzla                                  (``a_compack_one_per_entry``,
+once with its line, and its                                                                 ``a_ack_in_order``,
+acceptance is reported once                                                                 ``a_ack_done_once``,
+with its line table entry                                                                   ``a_ack_done_entry``)
 every write-back beat taken    agent       prove, abc pdr               fau_agent_wb        ``fau_agent_chk``
 from the store is sent to the                                                               (``a_wb_no_overwrite``,
 home once and unchanged, and                                                                ``a_wb_passed_once``,
@@ -346,7 +351,11 @@ proofs together with the top-level scoreboard, which checks it in every test.
    The home may send any fill beat, keeping it stable until taken. The
    scheduler asks for a line once per line table entry until the second beat
    of its fill has passed to the store, and no two entries ask for one line.
-   The proof does not cover CompAck, write-backs or the contents of a fill.
+   The proof does not cover the contents of a fill.
+``fau_agent_compack``
+   The scheduler asks for a CompAck of a line table entry only after the
+   acceptance of the entry's previous one has been reported, and keeps a
+   pending request unchanged. The home may refuse CompAcks for any time.
 ``fau_agent_wb``
    The store keeps a pending beat unchanged, and the home may refuse beats
    for any time. The proof does not cover the beat order or the line of a

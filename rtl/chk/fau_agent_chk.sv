@@ -29,6 +29,9 @@ module fau_agent_chk
     input logic                      agent_sched_readown_ready,
     input logic                      sched_agent_compack_valid,
     input logic                      agent_sched_compack_ready,
+    input fau_compack_t              sched_agent_compack,
+    input logic                      agent_sched_ack_done_valid,
+    input logic         [ LTE_W-1:0] agent_sched_ack_done_lte,
     input logic                      agent_sched_snoop_valid,
     input logic         [LINE_W-1:0] agent_sched_snoop_line,
     input logic                      sched_agent_snoop_ready,
@@ -83,21 +86,30 @@ module fau_agent_chk
 
   // agent's own cycles on an open snoop
   localparam int unsigned SNOOP_OWN_BOUND = 4;
-  logic                 snoop_data_q;
-  logic                 snoop_waiting;
-  logic    [       7:0] snoop_own_q;
-  logic                 snoop_last_beat;
+  logic                       snoop_data_q;
+  logic                       snoop_waiting;
+  logic         [        7:0] snoop_own_q;
+  logic                       snoop_last_beat;
+
+  // CompAck requests in scheduler order, and the entries waiting for one
+  fau_compack_t               compack_queue       [$];
+  logic         [NUM_LTE-1:0] compack_pending_q;
+  logic                       compack_push;
+  logic                       ack_take;
+  logic                       ack_line_expected;
+  logic                       ack_done_expected_q;
+  logic         [  LTE_W-1:0] ack_done_lte_q;
 
   // the write-back beat held between the store and the home
-  logic                 wb_store_take;
-  logic                 wb_held_valid_q;
-  fau_wb_t              wb_held_q;
+  logic                       wb_store_take;
+  logic                       wb_held_valid_q;
+  fau_wb_t                    wb_held_q;
 
   // write-back order
-  logic                 wb_take;
-  logic                 wb_second_q;
-  logic    [LINE_W-1:0] wb_line_q;
-  logic                 wb_dirty_q;
+  logic                       wb_take;
+  logic                       wb_second_q;
+  logic         [ LINE_W-1:0] wb_line_q;
+  logic                       wb_dirty_q;
 
   assign req_take = fau_home_req_valid && home_fau_req_ready;
   assign fill_take = home_fau_fill_valid && fau_home_fill_ready;
@@ -199,6 +211,31 @@ module fau_agent_chk
 
   always_ff @(posedge clk) begin
     if (wb_store_take) wb_held_q <= store_agent_wb;
+  end
+
+  assign compack_push = sched_agent_compack_valid && agent_sched_compack_ready;
+  assign ack_take = fau_home_ack_valid && home_fau_ack_ready;
+
+  always_comb begin
+    ack_line_expected = (compack_queue.size() != 0) && (compack_queue[0].line == fau_home_ack_line);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compack_queue.delete();
+      compack_pending_q   <= '0;
+      ack_done_expected_q <= 1'b0;
+      ack_done_lte_q      <= '0;
+    end else begin
+      ack_done_expected_q <= ack_take;
+      if (ack_take && (compack_queue.size() != 0)) begin
+        ack_done_lte_q <= compack_queue[0].lte;
+        void'(compack_queue.pop_front());
+      end
+      if (compack_push) compack_queue.push_back(sched_agent_compack);
+      if (agent_sched_ack_done_valid) compack_pending_q[agent_sched_ack_done_lte] <= 1'b0;
+      if (compack_push) compack_pending_q[sched_agent_compack.lte] <= 1'b1;
+    end
   end
 
   // cycles spent waiting for the scheduler, the store or the home do not count
@@ -344,6 +381,22 @@ module fau_agent_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     snprsp_take && (!fau_home_snprsp.hit || fau_home_snprsp.beat) |=> !fau_home_snprsp_valid);
 
+  // one CompAck per request, in order, reported once
+  a_compack_one_per_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    compack_push |-> !compack_pending_q[sched_agent_compack.lte]);
+
+  a_ack_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_take |-> ack_line_expected);
+
+  a_ack_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    agent_sched_ack_done_valid == ack_done_expected_q);
+
+  a_ack_done_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    agent_sched_ack_done_valid |-> agent_sched_ack_done_lte == ack_done_lte_q);
+
   // write-back beats pass once and unchanged
   a_wb_no_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -454,6 +507,9 @@ bind fau_agent fau_agent_chk u_fau_agent_chk (
     .agent_sched_readown_ready  (agent_sched_readown_ready),
     .sched_agent_compack_valid  (sched_agent_compack_valid),
     .agent_sched_compack_ready  (agent_sched_compack_ready),
+    .sched_agent_compack        (sched_agent_compack),
+    .agent_sched_ack_done_valid (agent_sched_ack_done_valid),
+    .agent_sched_ack_done_lte   (agent_sched_ack_done_lte),
     .agent_sched_snoop_valid    (agent_sched_snoop_valid),
     .agent_sched_snoop_line     (agent_sched_snoop_line),
     .sched_agent_snoop_ready    (sched_agent_snoop_ready),
