@@ -261,9 +261,10 @@ clocked ``assert property`` of one expression, because Yosys reads no other
 form. The ``.sby`` file states ``mode`` and, for ``bmc`` and for ``prove``
 with ``smtbmc``, ``depth`` in ``[options]``. Its first ``[engines]`` line is
 the engine that closes the proof, and ``[files]`` lists the sources relative
-to ``dv/formal``. A harness compares with a fixed but free value through an
-input that it assumes stable, and a ``.sby`` file holds one proof without
-tasks. Every property is written again as a concurrent assertion in the
+to ``dv/formal``. A value of free choice that stays fixed for a whole run
+(a tracked response or requester id) is an input that the harness assumes
+stable, because ``read_slang`` does not read ``anyconst``. A ``.sby`` file
+holds one proof without tasks. Every property is written again as a concurrent assertion in the
 unit's checker module in ``rtl/chk``, so it is checked in every simulation.
 A proof in ``prove`` mode is unbounded. A ``bmc`` proof holds only up to its
 depth, counted in cycles from reset.
