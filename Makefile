@@ -25,7 +25,7 @@ TB_FILES   := $(filter-out +%,$(shell cat dv/tb/tb.f)) $(wildcard dv/tb/*.svh)
 VFLAGS     := --timing --assert -Wno-fatal -Irtl -CFLAGS -O1 --timescale 1ns/1ps \
               --x-assign unique --x-initial unique $(DEFINES) -j $(JOBS)
 
-.PHONY: all lint elab test test-top test-unit reduced model synth mutants clean
+.PHONY: all lint elab test test-top test-unit reduced model synth mutants mutant-equiv formal clean
 
 all: lint elab test
 
@@ -90,8 +90,17 @@ model:
 	    tail -40 $(BUILD)/model/$$m.log; exit 1; fi; \
 	done
 
-mutants:
+mutants: mutant-equiv
 	dv/mutants/run.sh $(BUILD)/mutants
+
+mutant-equiv:
+	dv/mutants/equiv.sh $(BUILD)/mutants/equiv
+
+FORMAL_JOBS    ?= 4
+FORMAL_TIMEOUT ?= 300
+
+formal:
+	FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) dv/formal/run.sh $(BUILD)/formal
 
 # coverage builds run one at a time with at most COV_JOBS threads each
 COV        := $(BUILD)/cov

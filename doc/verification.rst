@@ -215,14 +215,28 @@ kill. Each row's test must pass on the unmutated design first. A row whose
 line has moved is applied where its old text now stands, and a row whose old
 text is gone is reported as such. A row may be waived only when the mutant is
 equivalent, with the reason in its test column, and at most two rows may be.
+Before the rows run, ``make mutant-equiv`` (``dv/mutants/equiv.sh``) proves
+every waived row equivalent. It applies the row to a copy of its file, renames
+the copy's module and runs ``dv/mutants/fau_<unit>_equiv.sby``, which drives
+the design and the copy with the same inputs from one reset and asserts that
+every output is equal, data while its valid is high. The proof is unbounded
+(k-induction) and is made at the full size. Registers without a reset start
+equal in both copies.
 
 =========  ==================================================================
 Result     Rows
 =========  ==================================================================
 killed     29
-waived     1 (M26, an allocation clear of a bit that is already clear)
+waived     1 (M26, an allocation clear of a bit that is already clear,
+           proved equivalent by ``fau_agent_equiv``, smtbmc bitwuzla,
+           k-induction depth 2)
 survived   0
 =========  ==================================================================
+
+M26 is not proved with eqy. eqy checks each partition from any state of the
+mutated copy, with matched registers as cut points, while M26 is equivalent
+only in states reachable from reset, where the beat bit of a free tracker is
+clear.
 
 M21 and M25 left the table because the barrier logic they were drawn on was
 rewritten and their lines are gone. M31 and M32 were drawn in their place.
@@ -323,8 +337,139 @@ The target is not yet part of CI. It does not collect cover points
 The scheduler testbench checks its own corner events (see Tests), and the
 store checker's cover property ``c_fill_full`` is not collected.
 
+Formal proofs
+-------------
+
+``make formal`` runs every ``dv/formal/*.sby`` with SymbiYosys in
+``build/formal``, ``FORMAL_JOBS`` at a time (4 by default) and with a limit
+of ``FORMAL_TIMEOUT`` seconds per proof (300 by default). It prints one line
+per proof with its name, mode, depth, engine, result (PASS, FAIL, UNKNOWN,
+TIMEOUT or ERROR) and seconds, then a line with the number passed and
+failed. Any result but PASS fails the target. ``dv/formal/run.sh`` takes proof
+names to run a subset.
+
+Every proof is a pair of files named after the proof, ``<name>.sby`` and
+its harness ``<name>.sv``. The harness instantiates the unit or group of units
+that owns the property, reads the reduced-size build (``-DFAU_REDUCED``) with
+the simulation models of the RAM wrappers (``-USYNTHESIS``, because
+``read_slang`` defines ``SYNTHESIS``) and drives every input freely within the rules of the interface specification and
+the unit boundaries in the microarchitecture. Those rules are written as
+assumptions about the neighbours, and nothing more is assumed. Reset is
+asserted in the first cycle only. Properties are immediate assertions or a
+clocked ``assert property`` of one expression, because Yosys reads no other
+form. The ``.sby`` file states ``mode`` and, for ``bmc`` and for ``prove``
+with ``smtbmc``, ``depth`` in ``[options]``. Its first ``[engines]`` line is
+the engine that closes the proof, and ``[files]`` lists the sources relative
+to ``dv/formal``. A value of free choice that stays fixed for a whole run
+(a tracked response or requester id) is an input that the harness assumes
+stable, because ``read_slang`` does not read ``anyconst``. A ``.sby`` file
+holds one proof without tasks. Every property is written again as a concurrent assertion in the
+unit's checker module in ``rtl/chk``, so it is checked in every simulation.
+A proof in ``prove`` mode is unbounded. A ``bmc`` proof holds only up to its
+depth, counted in cycles from reset.
+
+=============================  ==========  ===========================  ==================  ===========================
+Property                       Unit        Mode, depth, engine          Proof               Also asserted in
+=============================  ==========  ===========================  ==================  ===========================
+every response taken from a    egress      prove, k-induction depth 4,  fau_egress_once     ``fau_egress_chk``
+source is sent exactly once,               smtbmc bitwuzla                                  (``a_one_per_accept``,
+unchanged, and none is                                                                      ``a_sent_was_taken``)
+invented
+a source with a pending        egress      prove, abc pdr               fau_egress_fair     ``fau_egress_chk``
+response is granted before                                                                  (``a_source_served``)
+more than 3 responses of
+other sources leave
+a flit is accepted exactly     ingress     prove, k-induction depth 4,  fau_ingress_credit  ``fau_ingress_chk``
+when it was sent with a                    smtbmc bitwuzla                                  (``a_credit_has_entry``,
+credit, and fabric credits,                                                                 ``a_credit_balance``)
+flit in stage A, entries in
+use and credits owed add up
+to ``NUM_ENTRIES``
+every request buffer entry is  ingress     prove, k-induction depth 4,  fau_ingress_credit  ``fau_ingress_chk``
+allocated while free, handed               smtbmc bitwuzla                                  (``a_alloc_owner_free``,
+off once and freed once, and                                                                ``a_disp_owner_ingress``,
+no entry between allocation                                                                 ``a_own_free_owner_ingress``,
+and hand-off is lost                                                                        ``a_free_map_matches_owner``,
+                                                                                            ``a_nothing_lost``)
+an accepted request leaves     ingress,    prove, k-induction depth 4,  fau_error_once      ``fau_ingress_chk``
+ingress once, and a request    egress      smtbmc bitwuzla                                  (``a_hand_off_was_accepted``),
+that fails its checks gets                                                                  ``fau_egress_chk``
+exactly one response, with                                                                  (``a_sent_was_taken``)
+its requester id and tag
+a tracker is allocated while   agent       prove, k-induction depth 4,  fau_agent_tracker   ``fau_agent_chk``
+free, sends one ReadOwn and                smtbmc bitwuzla                                  (``a_alloc_free_tracker``,
+is freed once, by the second                                                                ``a_tracker_alloc_once``,
+beat of its fill, and no two                                                                ``a_fill_forward_expected``,
+trackers hold one line                                                                      ``a_one_tracker_per_line``)
+every CompAck the scheduler    agent       prove, k-induction depth 4,  fau_agent_compack   ``fau_agent_chk``
+asks for is sent to the home               smtbmc bitwuzla                                  (``a_compack_one_per_entry``,
+once with its line, and its                                                                 ``a_ack_in_order``,
+acceptance is reported once                                                                 ``a_ack_done_once``,
+with its line table entry                                                                   ``a_ack_done_entry``)
+every write-back beat taken    agent       prove, abc pdr               fau_agent_wb        ``fau_agent_chk``
+from the store is sent to the                                                               (``a_wb_no_overwrite``,
+home once and unchanged, and                                                                ``a_wb_passed_once``,
+none is invented                                                                            ``a_wb_unchanged``)
+a snoop is answered once,      agent       prove, abc pdr               fau_agent_snoop     ``fau_agent_chk``
+with its id, a miss in one                                                                  (``a_snprsp_for_open_snoop``,
+beat and a hit in two, and                                                                  ``a_snprsp_hit_beat_order``,
+its last beat leaves within                                                                 ``a_snoop_own_bound``)
+4 cycles of the agent's own
+after it was taken
+=============================  ==========  ===========================  ==================  ===========================
+
+Each proof covers the units named in the table, and the rules it assumes of
+the neighbours are listed below. No proof follows a request from the fabric to
+its response through the scheduler, the ALU or the synchronization unit. That
+every accepted request gets exactly one response is proved for requests that
+fail their checks (``fau_error_once``). For the others it rests on the unit
+proofs together with the top-level scoreboard, which checks it in every test.
+
+``fau_egress_once``
+   The proof tracks one response of free value that the sources present at
+   most once. Each source keeps a pending response stable, the ALU queue is
+   pushed only with a free response slot, and the fabric grants at most 255
+   credits beyond those spent. It does not cover the order of responses,
+   which is free, nor the time a response waits for credits.
+``fau_egress_fair``
+   The assumptions are those of ``fau_egress_once``. With the order kept in
+   each queue, a response behind ``n`` others in its queue leaves within
+   ``4(n + 1) - 1`` sends, but only the bound per source is proved.
+``fau_ingress_credit``
+   The fabric may send a flit in any cycle, with or without a credit, and the
+   region table, the hold and every ready are free. The scheduler frees only
+   entries handed to it, each once, and never one entry on both free ports in
+   one cycle. The proof does not cover the checks, the routing decision or the
+   contents of the request buffer.
+``fau_error_once``
+   Ingress and egress are proved together, with the rules of both proofs
+   above. One requester id and tag of free value is used by at most one
+   flit, and the ALU, the scheduler and the synchronization unit never answer
+   it, so the proof says nothing about responses to requests that were handed
+   on. Which checks a request fails is not covered.
+``fau_agent_tracker``
+   The home may send any fill beat, keeping it stable until taken. The
+   scheduler asks for a line once per line table entry until the second beat
+   of its fill has passed to the store, and no two entries ask for one line.
+   The proof does not cover the contents of a fill.
+``fau_agent_compack``
+   The scheduler asks for a CompAck of a line table entry only after the
+   acceptance of the entry's previous one has been reported, and keeps a
+   pending request unchanged. The home may refuse CompAcks for any time.
+``fau_agent_wb``
+   The store keeps a pending beat unchanged, and the home may refuse beats
+   for any time. The proof does not cover the beat order or the line of a
+   write-back, which ``fau_agent_chk`` checks in simulation.
+``fau_agent_snoop``
+   Cycles in which the agent waits for the scheduler's hand-off or verdict,
+   for a beat from the store or for the home to take a response beat do not
+   count toward the 4 cycles. The scheduler answers only a snoop it took, and
+   the store sends two beats, in order, only after a hit. The latency of the
+   scheduler and the store, and so the 24-cycle limit of the whole block, is
+   not covered (see ``perf_snoop_latency``).
+
 Not yet run
 -----------
 
-The SymbiYosys proofs, the gate-level run from an unknown state and the layout
-flow have not been run on this design.
+The gate-level run from an unknown state and the layout flow have not been
+run on this design.

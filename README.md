@@ -58,15 +58,16 @@ with `read_slang`, slang, and for `make model` the Debian package rumur, which
 the target installs if it is missing.
 
 ```
-make lint elab mutants coverage test reduced
+make lint elab mutants coverage formal test reduced
 ```
 
 | target      | what it does                                                     |
 |-------------|------------------------------------------------------------------|
 | `lint`      | Verilator `-Wall` and slang on the shipped build, waivers in `rtl/lint.vlt` |
 | `elab`      | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `test`      | top-level and unit testbenches, every line of `dv/tests/cases/top.list` and of the unit lists |
-| `mutants`   | the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` |
+| `test`      | top-level and unit testbenches, every line of `dv/tests/cases/*.list` |
+| `mutants`   | the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, and the equivalence proof of each waived one (`mutant-equiv`) |
+| `formal`    | SymbiYosys proofs of `dv/formal/*.sby` at reduced sizes |
 | `coverage`  | line and branch coverage of `rtl/` over every test list, at least 90% |
 | `reduced`   | `lint`, `elab`, the unit lists and `dv/tests/cases/top_reduced.list` on the reduced-size build (`REDUCED=1`, in `build/reduced`) |
 | `model`     | the two Murphi models (outside CI)                               |
@@ -105,8 +106,8 @@ make lint elab mutants coverage test reduced
   decisions, a path from the ALU stages through the scheduler into the store's
   lookup and merge decision failed by 687 ps. No placed or routed timing
   exists yet.
-- The SymbiYosys proofs, the gate-level run from an unknown state and
-  `make pnr` do not exist yet. Coverage has no cover points of the test plan
+- The gate-level run from an unknown state and `make pnr` do not exist
+  yet. Coverage has no cover points of the test plan
   yet, only line and branch figures.
 - The `fau_home` and `fau_pipe` models leave out the synchronization unit, the
   reset of the pipeline, egress credits, pressure on partial slots and real
@@ -116,7 +117,10 @@ make lint elab mutants coverage test reduced
 - The reference model can report a false failure when an operation with no
   effect is answered after a later operation on the same bytes. It never
   reports a false pass.
-- Mutant M26 is waived as equivalent by reasoning, not by an eqy proof.
+- Mutant M26 is proved equivalent by a SymbiYosys comparison of the agent
+  and its mutated copy from reset (`make mutant-equiv`), not by eqy. eqy
+  compares partitions from any state of the mutated copy, and M26 is
+  equivalent only in states reachable from reset.
 - `hot_row_bank` answers a snoop next to a hot row after 27 cycles with seed
   296 at full size (not in `top.list`), and after 27 and 28 cycles with seeds
   291 and 295 at reduced size, over the 24-cycle limit. The snooped line's
