@@ -279,7 +279,11 @@ in stage W and is never refused. It also marks the way dirty.
 Bank arbitration ranks, per bank and cycle: ALU write, snoop read, ALU read,
 fill write, victim or release read, fold access. An access refused for two
 cycles raises its bit in ``store_sched_bank_hold`` for one cycle, and the
-scheduler issues no op to that bank in that cycle.
+scheduler issues no op to that bank in that cycle. In the cycle after a fill,
+victim, release or fold access was refused and none of them was granted, they
+also rank above the ALU read. Against ALU traffic alone, a snoop, fill,
+victim, release or fold access is then refused for at most 7 cycles in a row
+and an ALU read for at most 4.
 
 ``alu_store_watchq_loc`` names the location of the op in stage X and
 ``store_alu_watched`` returns its watched bit in the same cycle from flops.

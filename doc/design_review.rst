@@ -6,8 +6,8 @@ through it. Each finding below has the case that fails without its fix, the
 fix now in the design and the test or run that covers it. Findings DR-1 to
 DR-12 come from the review of the plan, SR-1 to SR-6 from a second review,
 HOME-1 and PIPE-1 to PIPE-4 from the protocol models (see Protocol
-models), and REV-1 to REV-8 from a review of the RTL and its measured
-results. Top-level tests are those of ``dv/tests/cases/top.list``, and
+models), REV-1 to REV-8 from a review of the RTL and its measured
+results, and FV-1 from the SymbiYosys proofs (``dv/formal``). Top-level tests are those of ``dv/tests/cases/top.list``, and
 ``make model`` runs both protocol models.
 
 .. list-table::
@@ -284,3 +284,18 @@ results. Top-level tests are those of ``dv/tests/cases/top.list``, and
      - Fill beats are written into the banks as they arrive, two victim reads
        overlap, and the write-back buffer holds four lines (three gave 0.443).
      - perf_random_lines
+   * - FV-1
+     - major
+     - Two lines of one set parity have ops on one word pair, issued every
+       other cycle, each reading its row in R and writing it in W. The holds
+       then fall on alternate cycles, ALU reads of the bank land in the cycles
+       between holds and ALU writes in the hold cycles, so a fill write (or
+       victim read or fold access) to that bank is refused for ever. Found by
+       the bank hold proof at depth 14.
+     - After a cycle in which a fill, victim, release or fold access was
+       refused and none of them was granted, they rank above the ALU read.
+       The proof bounds their wait at 7 cycles against ALU traffic, and the
+       ALU read's at 4.
+     - fau_store_bank_hold proof, a_bank_wait_bound in every unit and
+       top-level test. The stream needs the scheduler and the ALU together,
+       so no unit test reproduces it.

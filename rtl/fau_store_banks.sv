@@ -56,6 +56,7 @@ module fau_store_banks
   logic [NUM_BANKS-1:0]                 fill_refused;
   logic [NUM_BANKS-1:0]                 wb_refused;
   logic [NUM_BANKS-1:0]                 hold_d;
+  logic [NUM_BANKS-1:0]                 store_refused_q;
 
   always_comb begin
     alu_wr_req = '0;
@@ -65,11 +66,14 @@ module fau_store_banks
   end
 
   // ranking: alu write, snoop read, alu read, fill write, victim read, fold
+  // A fill, victim or fold access refused with none granted goes ahead of the
+  // next alu read. Without it an op stream can keep a bank's alu reads and
+  // writes in alternate cycles and starve these accesses despite the hold.
   assign snp_gnt    = snp_req & ~alu_wr_req;
-  assign alu_rd_win = alu_rd_req & ~alu_wr_req & ~snp_req;
-  assign fill_gnt   = fill_req & ~alu_wr_req & ~snp_req & ~alu_rd_req;
-  assign wb_gnt     = wb_req & ~alu_wr_req & ~snp_req & ~alu_rd_req & ~fill_req;
-  assign fold_gnt   = fold_req & ~alu_wr_req & ~snp_req & ~alu_rd_req & ~fill_req & ~wb_req;
+  assign alu_rd_win = alu_rd_req & ~alu_wr_req & ~snp_req & ~store_refused_q;
+  assign fill_gnt   = fill_req & ~alu_wr_req & ~snp_req & ~alu_rd_win;
+  assign wb_gnt     = wb_req & ~alu_wr_req & ~snp_req & ~alu_rd_win & ~fill_req;
+  assign fold_gnt   = fold_req & ~alu_wr_req & ~snp_req & ~alu_rd_win & ~fill_req & ~wb_req;
   assign alu_rd_gnt = |alu_rd_win;
 
   always_comb begin
@@ -84,7 +88,7 @@ module fau_store_banks
         wdata[b] = alu_wr_data;
       end else if (snp_req[b]) begin
         addr[b] = snp_row;
-      end else if (alu_rd_req[b]) begin
+      end else if (alu_rd_win[b]) begin
         addr[b] = alu_rd_addr.row;
       end else if (fill_req[b]) begin
         we[b]   = 1'b1;
@@ -137,14 +141,17 @@ module fau_store_banks
       fill_refused_q   <= '0;
       wb_refused_q     <= '0;
       fold_refused_q   <= '0;
+      store_refused_q  <= '0;
       bank_hold        <= '0;
     end else begin
-      snp_refused_q    <= snp_refused & ~snp_refused_q;
+      snp_refused_q <= snp_refused & ~snp_refused_q;
       alu_rd_refused_q <= alu_rd_refused & ~alu_rd_refused_q;
-      fill_refused_q   <= fill_refused & ~fill_refused_q;
-      wb_refused_q     <= wb_refused & ~wb_refused_q;
-      fold_refused_q   <= fold_refused & ~fold_refused_q;
-      bank_hold        <= hold_d;
+      fill_refused_q <= fill_refused & ~fill_refused_q;
+      wb_refused_q <= wb_refused & ~wb_refused_q;
+      fold_refused_q <= fold_refused & ~fold_refused_q;
+      store_refused_q  <= (fill_refused | wb_refused | fold_refused)
+                        & ~(fill_gnt | wb_gnt | fold_gnt);
+      bank_hold <= hold_d;
     end
   end
 

@@ -21,8 +21,12 @@ module fau_store_chk
     input fau_bank_wr_t alu_store_wr,
     input logic [NUM_BANKS-1:0] snp_req,
     input logic [NUM_BANKS-1:0] snp_gnt,
+    input logic [NUM_BANKS-1:0] fill_req,
     input logic [NUM_BANKS-1:0] fill_gnt,
+    input logic [NUM_BANKS-1:0] wb_req,
     input logic [NUM_BANKS-1:0] wb_gnt,
+    input logic [NUM_BANKS-1:0] fold_req,
+    input logic [NUM_BANKS-1:0] fold_gnt,
     input logic victim_valid,
     input fau_loc_t victim_loc,
     input logic install_valid,
@@ -115,6 +119,48 @@ module fau_store_chk
     ));
   end
 
+  // bank hold bound
+  // A higher ranked store access to the bank restarts the count, because the
+  // bound holds against the alu only.
+  localparam int unsigned BANK_WAIT_MAX = 7;
+  localparam int unsigned BANK_WAIT_ALU_RD = 4;
+  localparam int unsigned BANK_USERS = 5;
+
+  logic [NUM_BANKS-1:0] alu_rd_req;
+  logic [BANK_USERS-1:0][NUM_BANKS-1:0] user_req;
+  logic [BANK_USERS-1:0][NUM_BANKS-1:0] user_gnt;
+  logic [BANK_USERS-1:0][NUM_BANKS-1:0] user_above;
+  logic [BANK_USERS-1:0][NUM_BANKS-1:0][3:0] user_wait_q;
+
+  always_comb begin
+    alu_rd_req = '0;
+    if (alu_store_rd_valid) alu_rd_req[alu_store_rd_addr.bank] = 1'b1;
+    user_req = {fold_req, wb_req, fill_req, alu_rd_req, snp_req};
+    user_gnt = {fold_gnt, wb_gnt, fill_gnt, alu_rd_bank, snp_gnt};
+    user_above = {snp_req | fill_req | wb_req, snp_req | fill_req, snp_req, snp_req, NUM_BANKS'(0)};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      user_wait_q <= '0;
+    end else begin
+      for (int u = 0; u < BANK_USERS; u++) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (!user_req[u][b] || user_gnt[u][b] || user_above[u][b]) user_wait_q[u][b] <= '0;
+          else if (user_wait_q[u][b] != '1) user_wait_q[u][b] <= user_wait_q[u][b] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_wait
+    for (genvar u = 0; u < BANK_USERS; u++) begin : g_user
+      a_bank_wait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        user_wait_q[u][b] <= 4'((u == 1) ? BANK_WAIT_ALU_RD : BANK_WAIT_MAX));
+    end
+  end
+
   a_rd_gnt_needs_rd :
   assert property (@(posedge clk) disable iff (!rst_n) store_alu_rd_gnt |-> alu_store_rd_valid);
 
@@ -183,8 +229,12 @@ bind fau_store fau_store_chk u_fau_store_chk (
     .alu_store_wr                (alu_store_wr),
     .snp_req                     (snp_req),
     .snp_gnt                     (snp_gnt),
+    .fill_req                    (fill_req),
     .fill_gnt                    (fill_gnt),
+    .wb_req                      (wb_req),
     .wb_gnt                      (wb_gnt),
+    .fold_req                    (fold_req),
+    .fold_gnt                    (fold_gnt),
     .victim_valid                (victim_valid),
     .victim_loc                  (victim_loc),
     .install_valid               (install_valid),
