@@ -45,6 +45,20 @@ module fau_store_chk
     input logic store_agent_snp_valid,
     input fau_line_beat_t store_agent_snp,
     input logic agent_store_snp_ready,
+    input logic sched_store_release_valid,
+    input fau_lte_loc_t sched_store_release,
+    input logic store_sched_release_done_valid,
+    input logic [LTE_W-1:0] store_sched_release_done_lte,
+    input fau_lte_loc_t sched_store_snoop,
+    input logic store_sched_snoop_done,
+    input fau_loc_t install_loc,
+    input logic [LINE_TAG_W-1:0] install_tag,
+    input logic [NUM_SETS*NUM_WAYS-1:0] loc_valid,
+    input logic [NUM_PARTIALS-1:0] partial_valid,
+    input fau_loc_t partial_loc[NUM_PARTIALS],
+    input logic [1:0] landing_busy,
+    input fau_loc_t [1:0] landing_loc,
+    input logic [1:0][LINE_TAG_W-1:0] landing_tag,
     input logic [NUM_PARTIALS-1:0] folding,
     input logic fold_busy,
     input logic [$clog2(NUM_PARTIALS)-1:0] fold_slot
@@ -72,6 +86,56 @@ module fau_store_chk
       if (alu_occ[s].valid && alu_occ[s].loc == victim_loc) victim_held = 1'b1;
     end
   end
+
+  // line tag of every way, kept from the installs
+  localparam int unsigned NUM_LOCS = NUM_SETS * NUM_WAYS;
+
+  logic     [  NUM_LOCS-1:0][LINE_TAG_W-1:0] loc_tag_q;
+  logic     [   NUM_LTE-1:0][LINE_TAG_W-1:0] release_tag_q;
+  logic     [LINE_TAG_W-1:0]                 snoop_tag_q;
+  fau_loc_t [   NUM_LTE-1:0]                 release_loc_q;
+  fau_loc_t                                  snoop_loc_q;
+
+  always_ff @(posedge clk) begin
+    if (install_valid) loc_tag_q[{install_loc.set, install_loc.way}] <= install_tag;
+    if (sched_store_release_valid) begin
+      release_tag_q[sched_store_release.lte] <= loc_tag_q[{
+        sched_store_release.loc.set, sched_store_release.loc.way
+      }];
+      release_loc_q[sched_store_release.lte] <= sched_store_release.loc;
+    end
+    if (sched_store_snoop_valid) begin
+      snoop_tag_q <= loc_tag_q[{sched_store_snoop.loc.set, sched_store_snoop.loc.way}];
+      snoop_loc_q <= sched_store_snoop.loc;
+    end
+  end
+
+  // no way, partial or landing slot keeps a line once it is answered or released
+  function automatic logic line_kept(fau_loc_t loc, logic [LINE_TAG_W-1:0] tag);
+    logic kept;
+    kept = 1'b0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (loc_valid[{loc.set, WAY_W'(w)}] && loc_tag_q[{loc.set, WAY_W'(w)}] == tag) kept = 1'b1;
+    end
+    for (int s = 0; s < NUM_PARTIALS; s++) begin
+      if (partial_valid[s] && partial_loc[s] == loc) kept = 1'b1;
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (landing_busy[s] && landing_loc[s].set == loc.set && landing_tag[s] == tag) kept = 1'b1;
+    end
+    return kept;
+  endfunction
+
+  a_snooped_line_gone :
+  assert property (@(posedge clk) disable iff (!rst_n) store_sched_snoop_done |-> !line_kept(
+      snoop_loc_q, snoop_tag_q
+  ));
+
+  a_released_line_gone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_sched_release_done_valid |-> !line_kept(
+      release_loc_q[store_sched_release_done_lte], release_tag_q[store_sched_release_done_lte]
+  ));
 
   // tag pipeline
   a_lookup_latency :
@@ -213,47 +277,61 @@ module fau_store_chk
 endmodule
 
 bind fau_store fau_store_chk u_fau_store_chk (
-    .clk                         (clk),
-    .rst_n                       (rst_n),
-    .sched_store_lookup_valid    (sched_store_lookup_valid),
-    .sched_store_lookup          (sched_store_lookup),
-    .store_sched_lookup_res_valid(store_sched_lookup_res_valid),
-    .store_sched_lookup_res      (store_sched_lookup_res),
-    .sched_store_snoop_valid     (sched_store_snoop_valid),
-    .snoop_busy                  (u_out.snp_busy_q || u_out.snp_full_q),
-    .alu_occ                     (alu_occ),
-    .alu_store_rd_valid          (alu_store_rd_valid),
-    .alu_store_rd_addr           (alu_store_rd_addr),
-    .store_alu_rd_gnt            (store_alu_rd_gnt),
-    .alu_store_wr_valid          (alu_store_wr_valid),
-    .alu_store_wr                (alu_store_wr),
-    .snp_req                     (snp_req),
-    .snp_gnt                     (snp_gnt),
-    .fill_req                    (fill_req),
-    .fill_gnt                    (fill_gnt),
-    .wb_req                      (wb_req),
-    .wb_gnt                      (wb_gnt),
-    .fold_req                    (fold_req),
-    .fold_gnt                    (fold_gnt),
-    .victim_valid                (victim_valid),
-    .victim_loc                  (victim_loc),
-    .install_valid               (install_valid),
-    .install_pend                (pend[u_fill.rd_q]),
-    .fill_half                   (u_fill.half_q),
-    .fill_beat                   (agent_store_fill.beat),
-    .wb_land                     (u_out.got_q),
-    .wb_land_slot                (u_out.got_slot_q),
-    .wb_full                     (u_out.wb_full_q),
-    .queue_count                 (u_out.queue_count_q),
-    .agent_store_fill_valid      (agent_store_fill_valid),
-    .store_agent_fill_ready      (store_agent_fill_ready),
-    .store_agent_wb_valid        (store_agent_wb_valid),
-    .store_agent_wb              (store_agent_wb),
-    .agent_store_wb_ready        (agent_store_wb_ready),
-    .store_agent_snp_valid       (store_agent_snp_valid),
-    .store_agent_snp             (store_agent_snp),
-    .agent_store_snp_ready       (agent_store_snp_ready),
-    .folding                     (u_partial.folding_q),
-    .fold_busy                   (u_partial.fold_busy),
-    .fold_slot                   (u_partial.fold_slot_q)
+    .clk                           (clk),
+    .rst_n                         (rst_n),
+    .sched_store_lookup_valid      (sched_store_lookup_valid),
+    .sched_store_lookup            (sched_store_lookup),
+    .store_sched_lookup_res_valid  (store_sched_lookup_res_valid),
+    .store_sched_lookup_res        (store_sched_lookup_res),
+    .sched_store_snoop_valid       (sched_store_snoop_valid),
+    .snoop_busy                    (u_out.snp_busy_q || u_out.snp_full_q),
+    .alu_occ                       (alu_occ),
+    .alu_store_rd_valid            (alu_store_rd_valid),
+    .alu_store_rd_addr             (alu_store_rd_addr),
+    .store_alu_rd_gnt              (store_alu_rd_gnt),
+    .alu_store_wr_valid            (alu_store_wr_valid),
+    .alu_store_wr                  (alu_store_wr),
+    .snp_req                       (snp_req),
+    .snp_gnt                       (snp_gnt),
+    .fill_req                      (fill_req),
+    .fill_gnt                      (fill_gnt),
+    .wb_req                        (wb_req),
+    .wb_gnt                        (wb_gnt),
+    .fold_req                      (fold_req),
+    .fold_gnt                      (fold_gnt),
+    .victim_valid                  (victim_valid),
+    .victim_loc                    (victim_loc),
+    .install_valid                 (install_valid),
+    .install_pend                  (pend[u_fill.rd_q]),
+    .fill_half                     (u_fill.half_q),
+    .fill_beat                     (agent_store_fill.beat),
+    .wb_land                       (u_out.got_q),
+    .wb_land_slot                  (u_out.got_slot_q),
+    .wb_full                       (u_out.wb_full_q),
+    .queue_count                   (u_out.queue_count_q),
+    .agent_store_fill_valid        (agent_store_fill_valid),
+    .store_agent_fill_ready        (store_agent_fill_ready),
+    .store_agent_wb_valid          (store_agent_wb_valid),
+    .store_agent_wb                (store_agent_wb),
+    .agent_store_wb_ready          (agent_store_wb_ready),
+    .store_agent_snp_valid         (store_agent_snp_valid),
+    .store_agent_snp               (store_agent_snp),
+    .agent_store_snp_ready         (agent_store_snp_ready),
+    .sched_store_release_valid     (sched_store_release_valid),
+    .sched_store_release           (sched_store_release),
+    .store_sched_release_done_valid(store_sched_release_done_valid),
+    .store_sched_release_done_lte  (store_sched_release_done_lte),
+    .sched_store_snoop             (sched_store_snoop),
+    .store_sched_snoop_done        (store_sched_snoop_done),
+    .install_loc                   (install_loc),
+    .install_tag                   (install_tag),
+    .loc_valid                     (u_tags.valid_q),
+    .partial_valid                 (u_partial.valid_q),
+    .partial_loc                   (u_partial.loc_q),
+    .landing_busy                  (u_fill.busy_q),
+    .landing_loc                   (pend_loc),
+    .landing_tag                   ({u_fill.hdr_q[1].line_tag, u_fill.hdr_q[0].line_tag}),
+    .folding                       (u_partial.folding_q),
+    .fold_busy                     (u_partial.fold_busy),
+    .fold_slot                     (u_partial.fold_slot_q)
 );

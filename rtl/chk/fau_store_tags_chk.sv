@@ -6,19 +6,35 @@ module fau_store_tags_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                    alu_wr_valid,
-    input fau_loc_t                alu_wr_loc,
-    input logic     [NUM_LOCS-1:0] valid_q,
-    input logic     [NUM_LOCS-1:0] dirty_q,
-    input logic     [NUM_LOCS-1:0] evicting_q,
-    input logic     [   SET_W-1:0] query_set,
-    input logic     [NUM_WAYS-1:0] query_partial
+    input logic                              alu_wr_valid,
+    input fau_loc_t                          alu_wr_loc,
+    input fau_alu_occ_t [ALU_OCC_STAGES-1:0] alu_occ,
+    input logic                              install_valid,
+    input fau_loc_t                          install_loc,
+    input logic         [    LINE_TAG_W-1:0] install_tag,
+    input logic         [    LINE_TAG_W-1:0] lte_tag_q    [NUM_LTE],
+    input logic         [      NUM_LOCS-1:0] valid_q,
+    input logic         [      NUM_LOCS-1:0] dirty_q,
+    input logic         [      NUM_LOCS-1:0] pinned_q,
+    input logic         [      NUM_LOCS-1:0] evicting_q,
+    input logic         [         SET_W-1:0] query_set,
+    input logic         [      NUM_WAYS-1:0] query_partial
 );
 
-  // executes only on owned lines
+  // line tag of every way, kept from the installs
+  logic [NUM_LOCS-1:0][LINE_TAG_W-1:0] loc_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (install_valid) loc_tag_q[{install_loc.set, install_loc.way}] <= install_tag;
+  end
+
+  // the alu writes only a way that holds the line of the op's entry, pinned and not evicting
+  a_alu_write_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
     alu_wr_valid |-> valid_q[{alu_wr_loc.set, alu_wr_loc.way}]
-                     && !evicting_q[{alu_wr_loc.set, alu_wr_loc.way}]);
+                     && pinned_q[{alu_wr_loc.set, alu_wr_loc.way}]
+                     && !evicting_q[{alu_wr_loc.set, alu_wr_loc.way}]
+                     && loc_tag_q[{alu_wr_loc.set, alu_wr_loc.way}] == lte_tag_q[alu_occ[3].lte]);
 
   // a line with a partial is written back dirty
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_partial
@@ -33,8 +49,14 @@ bind fau_store_tags fau_store_tags_chk u_store_tags_chk (
     .rst_n(rst_n),
     .alu_wr_valid(alu_wr_valid),
     .alu_wr_loc(alu_wr_loc),
+    .alu_occ(alu_occ),
+    .install_valid(install_valid),
+    .install_loc(install_loc),
+    .install_tag(install_tag),
+    .lte_tag_q(lte_tag_q),
     .valid_q(valid_q),
     .dirty_q(dirty_q),
+    .pinned_q(pinned_q),
     .evicting_q(evicting_q),
     .query_set(query_set),
     .query_partial(query_partial)

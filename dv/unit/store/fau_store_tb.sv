@@ -7,6 +7,8 @@ module fau_store_tb;
   localparam int unsigned STALL_LIMIT = 3000;
   localparam int unsigned HOT_START = 12000;
   localparam int unsigned HOT_CYCLES = 400;
+  localparam int unsigned PAIR_START = 13000;
+  localparam int unsigned PAIR_CYCLES = 1500;
   localparam int unsigned MID_RESET = 20000;
   localparam int unsigned MERGE_START = 24000;
   localparam int unsigned SNOOP_READ_LIMIT = 12;
@@ -65,6 +67,7 @@ module fau_store_tb;
   typedef struct packed {
     logic             valid;
     logic             recheck;
+    logic             read;
     logic             write;
     logic [LTE_W-1:0] lte;
     fau_loc_t         loc;
@@ -321,6 +324,11 @@ module fau_store_tb;
   int unsigned                 filled_sent       [ NUM_LTE];
   bit                          stimulus_on;
   int                          hot_entry;
+  int                          pair_entry        [       2];
+  logic         [         1:0] pair_wordpair;
+  int unsigned                 pair_turn;
+  int unsigned                 pair_last;
+  int unsigned                 pair_ops;
   logic         [         1:0] hot_wordpair;
   int unsigned                 hot_hold_seen;
   int unsigned                 installs;
@@ -543,7 +551,7 @@ module fau_store_tb;
     end
 
     // alu reads return one cycle after the grant
-    if (alu_d.valid && !alu_d.write) begin
+    if (alu_d.valid && alu_d.read) begin
       check(store_alu_rd_data == alu_expect_d, $sformatf(
             "alu read data, set %0d way %0d pair %0d", alu_d.loc.set, alu_d.loc.way, alu_d.wordpair
             ));
@@ -724,14 +732,14 @@ module fau_store_tb;
   // alu stages move on unless a read in r is refused
   function automatic void alu_advance();
     bit r_moves;
-    r_moves = alu_r.valid && (alu_r.write || store_alu_rd_gnt);
+    r_moves = alu_r.valid && (!alu_r.read || store_alu_rd_gnt);
     if (alu_w.valid && !alu_w.recheck) entries[alu_w.lte].ops--;
     alu_w = alu_x;
     alu_x = alu_d;
     alu_d = '0;
     if (r_moves) begin
       alu_d = alu_r;
-      if (!alu_r.write) begin
+      if (alu_r.read) begin
         alu_expect_d = model_data[loc_index(alu_r.loc)][int'(alu_r.wordpair)*ROW_W+:ROW_W];
       end
       alu_r = '0;
@@ -745,17 +753,26 @@ module fau_store_tb;
     if (!alu_r.valid && stimulus_on) begin
       int e;
       alu_op_t op;
-      if (hot_entry >= 0) begin
+      if (pair_entry[0] >= 0) begin
+        // read-modify-write ops on two rows of one bank, every other cycle
+        e = pair_entry[pair_turn%2];
+        if (cycle - pair_last < 2 || entries[e].state != E_READY) e = -1;
+        op.wordpair = pair_wordpair;
+        op.read = 1'b1;
+        op.write = 1'b1;
+      end else if (hot_entry >= 0) begin
         e = (entries[hot_entry].state == E_READY) ? hot_entry : -1;
         op.wordpair = hot_wordpair;
+        op.read = 1'b0;
         op.write = 1'b1;
       end else begin
         e = random_entry(E_READY, 1'b0);
         op.wordpair = 2'($urandom_range(0, 3));
         op.write = ($urandom_range(0, 1) == 0);
+        op.read = !op.write;
       end
       op.recheck = 1'b0;
-      if (e >= 0 && ($urandom_range(0, 3) != 0 || hot_entry >= 0)) begin
+      if (e >= 0 && ($urandom_range(0, 3) != 0 || hot_entry >= 0 || pair_entry[0] >= 0)) begin
         op.valid = 1'b1;
         op.lte   = LTE_W'(e);
         op.loc   = entries[e].loc;
@@ -763,8 +780,13 @@ module fau_store_tb;
         if (!store_sched_bank_hold[fau_bank_of(op.loc, op.wordpair).bank]) begin
           alu_r = op;
           entries[e].ops++;
+          if (pair_entry[0] >= 0) begin
+            pair_turn++;
+            pair_last = cycle;
+            pair_ops++;
+          end
         end
-      end else if (hot_entry < 0 && $urandom_range(0, 3) == 0) begin
+      end else if (hot_entry < 0 && pair_entry[0] < 0 && $urandom_range(0, 3) == 0) begin
         int unsigned i;
         // a recheck reads an idle resident line, which only alu_occ protects
         i = int'(fau_set_of(pick_line())) * NUM_WAYS + $urandom_range(0, NUM_WAYS - 1);
@@ -772,6 +794,7 @@ module fau_store_tb;
             && cycle - last_lookup[i/NUM_WAYS] > 3) begin
           op.valid    = 1'b1;
           op.recheck  = 1'b1;
+          op.read     = 1'b1;
           op.write    = 1'b0;
           op.lte      = '0;
           op.loc      = loc_of(i);
@@ -781,7 +804,7 @@ module fau_store_tb;
         end
       end
     end
-    alu_store_rd_valid = alu_r.valid && !alu_r.write;
+    alu_store_rd_valid = alu_r.valid && alu_r.read;
     alu_store_rd_addr = fau_bank_of(alu_r.loc, alu_r.wordpair);
     alu_store_wr_valid = alu_w.valid && alu_w.write;
     alu_store_wr.addr = fau_bank_of(alu_w.loc, alu_w.wordpair);
@@ -835,7 +858,9 @@ module fau_store_tb;
       int e;
       e = random_entry(E_READY, 1'b1);
       // an entry whose line a snoop has looked up stays until the snoop ends
-      if (e >= 0 && e != hot_entry && !(snoop_state != S_IDLE && snoop_line == entries[e].line)) begin
+      if (e >= 0 && !kept_ready(
+              e
+          ) && !(snoop_state != S_IDLE && snoop_line == entries[e].line)) begin
         if ($urandom_range(0, 2) == 0 && stimulus_on) begin
           entries[e].state = E_RELEASE;
           sched_store_release_valid = 1'b1;
@@ -866,8 +891,10 @@ module fau_store_tb;
           e = entry_of_line(line);
           if (home_held.exists(
                   line
-              ) && home_held[line] && (e < 0 || entries[e].state == E_READY || entries[e].state ==
-                                       E_RELEASE) && !(e >= 0 && e == hot_entry)) begin
+              ) && home_held[line] && (e < 0 || entries[e].state == E_READY ||
+                                       entries[e].state == E_RELEASE) && !(e >= 0 && kept_ready(
+                  e
+              ))) begin
             snoop_line  = line;
             snoop_state = S_LOOKUP;
           end
@@ -1028,6 +1055,26 @@ module fau_store_tb;
     end
   endtask
 
+  // entries of the hot row and the row pair stay ready
+  function automatic bit kept_ready(int e);
+    return e == hot_entry || e == pair_entry[0] || e == pair_entry[1];
+  endfunction
+
+  // two ready entries whose rows share a bank
+  function automatic void pick_pair();
+    for (int a = 0; a < NUM_LTE; a++) begin
+      for (int b = a + 1; b < NUM_LTE; b++) begin
+        if (pair_entry[0] < 0 && entries[a].state == E_READY && entries[b].state == E_READY
+            && entries[a].loc.set[0] == entries[b].loc.set[0] && entries[a].loc != entries[b].loc
+            && !(snoop_state != S_IDLE && (snoop_line == entries[a].line
+                                           || snoop_line == entries[b].line))) begin
+          pair_entry[0] = a;
+          pair_entry[1] = b;
+        end
+      end
+    end
+  endfunction
+
   // a stretch of merges only fills every partial slot
   function automatic bit merge_phase();
     return cycle >= MERGE_START && cycle < MERGE_START + MERGE_CYCLES;
@@ -1117,6 +1164,10 @@ module fau_store_tb;
     fill_entry = -1;
     fill_beat = 1'b0;
     hot_entry = -1;
+    loss_wait = 1'b0;
+    pair_entry = '{-1, -1};
+    pair_turn = 0;
+    pair_last = 0;
     hot_wordpair = '0;
     wb_expect.delete();
     snp_expect.delete();
@@ -1143,6 +1194,7 @@ module fau_store_tb;
     alu_store_watchq_loc   = '0;
     reset_model();
     hot_hold_seen = 0;
+    pair_ops      = 0;
     stimulus_on   = 1'b1;
 
     repeat (5) @(posedge clk);
@@ -1196,6 +1248,11 @@ module fau_store_tb;
         if (hot_entry >= 0) hot_wordpair = 2'($urandom_range(0, 3));
       end
       if (cycle == HOT_START + HOT_CYCLES) hot_entry = -1;
+      if (cycle >= PAIR_START && cycle < PAIR_START + PAIR_CYCLES && pair_entry[0] < 0) begin
+        pick_pair();
+        pair_wordpair = 2'($urandom_range(0, 3));
+      end
+      if (cycle == PAIR_START + PAIR_CYCLES) pair_entry = '{-1, -1};
       if (cycle - last_progress > STALL_LIMIT && work_waiting()) begin
         check(1'b0, $sformatf(
               "no progress, deadlock: %0d write-backs, %0d snoops, fill entry %0d",
@@ -1225,6 +1282,7 @@ module fau_store_tb;
     // the store share of the snoop budget
     check(snoop_worst <= SNOOP_READ_LIMIT, $sformatf("slowest snoop read %0d cycles", snoop_worst));
     check(hot_hold_seen > 0, $sformatf("bank holds under the hot row %0d", hot_hold_seen));
+    check(pair_ops > 200, $sformatf("read-modify-write ops on the row pair %0d", pair_ops));
     $display("installs %0d, write-backs %0d, merges %0d, snoop hits %0d, snoop misses %0d",
              installs, writebacks, merges, snoop_hits, snoop_misses);
     $display("hot-row bank holds %0d, slowest snoop read %0d cycles", hot_hold_seen, snoop_worst);
