@@ -297,5 +297,5 @@ results, and FV-1 from the SymbiYosys proofs (``dv/formal``). Top-level tests ar
        The proof bounds their wait at 7 cycles against ALU traffic, and the
        ALU read's at 4.
      - fau_store_bank_hold proof, a_bank_wait_bound in every unit and
-       top-level test. The stream needs the scheduler and the ALU together,
-       so no unit test reproduces it.
+       top-level test, and the row-pair phase of dv/unit/store, which fails
+       on every seed without the fix.
