@@ -623,7 +623,10 @@ module fau_sync
           rsp_push.status = ST_OK;
           rsp_push.data   = OPND_W'(ram_rpayload.gen);
         end
+        // unreachable, the two-bit answer code has an arm for every value
+        /* verilator coverage_off */
         default: rsp_push.status = ST_OK;
+        /* verilator coverage_on */
       endcase
     end
   end
