@@ -10,4 +10,5 @@ rtl/fau_store_out.sv
 rtl/fau_store.sv
 rtl/chk/fau_store_chk.sv
 rtl/chk/fau_store_tags_chk.sv
+rtl/chk/fau_store_cov.sv
 dv/unit/store/fau_store_tb.sv

@@ -7,4 +7,5 @@ rtl/fau_sync_barrier.sv
 rtl/fau_sync_sweep.sv
 rtl/fau_sync.sv
 rtl/chk/fau_sync_chk.sv
+rtl/chk/fau_sync_cov.sv
 dv/unit/sync/tb_fau_sync.sv
