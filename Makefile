@@ -80,7 +80,8 @@ mutants:
 # coverage builds run one at a time with at most COV_JOBS threads each
 COV        := $(BUILD)/cov
 COV_JOBS   ?= 3
-COV_VFLAGS := $(filter-out -j $(JOBS),$(VFLAGS)) -j $(COV_JOBS) --coverage-line dv/coverage.vlt
+COV_VFLAGS := $(filter-out -j $(JOBS),$(VFLAGS)) -j $(COV_JOBS) --coverage-line --coverage-user \
+              dv/coverage.vlt
 
 .PHONY: coverage
 .NOTPARALLEL: coverage

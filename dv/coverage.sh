@@ -76,4 +76,77 @@ if (( ${line%/*} * 100 < minimum * ${line#*/} || ${branch%/*} * 100 < minimum * 
   echo "ERROR: line or branch coverage under ${minimum}%" >&2
   status=1
 fi
+
+# Cover points are named by checker module and label, covergroup bins by their own path.
+# Counts add up over instances and runs.
+LC_ALL=C awk -F"'" '
+  /^C / {
+    delete key
+    fields = split($2, field, "\001")
+    for (i = 2; i <= fields; i++) {
+      split(field[i], pair, "\002")
+      key[pair[1]] = pair[2]
+    }
+    if (key["t"] == "user") name = substr(key["page"], length("v_user/") + 1) "." key["o"]
+    else if (key["t"] == "covergroup") name = key["h"]
+    else next
+    count[name] += $3
+  }
+  END { for (name in count) print name, count[name] }' "$build/report/runs.dat" \
+  | sort > "$build/report/cover_points.txt"
+
+# every planned point must be in the data and hit, unless excluded with a reason
+for list in dv/cover_points.txt dv/cover_exclude.txt; do
+  [[ -r $list ]] || { echo "ERROR: $list not found" >&2; exit 1; }
+done
+echo
+awk -v plan=dv/cover_points.txt -v exclusions=dv/cover_exclude.txt '
+  function listed(line) { return line !~ /^[[:space:]]*(#|$)/ }
+  BEGIN {
+    while ((getline line < plan) > 0) {
+      if (!listed(line)) continue
+      split(line, word, " ")
+      order[++points] = word[1]
+      planned[word[1]] = 1
+    }
+    while ((getline line < exclusions) > 0) {
+      if (!listed(line)) continue
+      split(line, word, " ")
+      reason = line
+      sub(/^[^[:space:]]+[[:space:]]+/, "", reason)
+      if (reason == line || reason == "") { printf "ERROR: exclusion of %s has no reason\n", word[1] > "/dev/stderr"; bad++ }
+      if (!(word[1] in planned)) { printf "ERROR: excluded point %s is not planned\n", word[1] > "/dev/stderr"; bad++ }
+      excluded[word[1]] = reason
+    }
+    if (points == 0) { print "ERROR: no planned cover points" > "/dev/stderr"; bad++ }
+  }
+  { count[$1] = $2 }
+  END {
+    printf "%-58s %10s\n", "cover point", "hits"
+    for (i = 1; i <= points; i++) {
+      name = order[i]
+      note = ""
+      if (!(name in count)) {
+        note = "MISSING from the coverage data"
+        bad++
+      } else if (name in excluded) {
+        note = "excluded: " excluded[name]
+        if (count[name]) { note = "HIT although " note; bad++ }
+      } else if (!count[name]) {
+        note = "MISSED"
+        bad++
+      }
+      printf "%-58s %10s  %s\n", name, (name in count) ? count[name] : "-", note
+    }
+    for (name in count) {
+      if (name in planned) continue
+      printf "%-58s %10d  not planned%s\n", name, count[name], count[name] ? "" : ", MISSED"
+      if (!count[name]) bad++
+    }
+    if (bad) {
+      fflush()
+      printf "ERROR: %d cover point problems\n", bad > "/dev/stderr"
+      exit 1
+    }
+  }' "$build/report/cover_points.txt" || status=1
 exit $status
