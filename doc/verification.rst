@@ -132,9 +132,10 @@ Coverage
 --------
 
 ``make coverage`` builds the top-level and unit testbenches again in
-``build/cov`` with Verilator line coverage (``--coverage-line``), runs every
-line of ``dv/tests/cases/*.list`` with each run writing its own coverage file,
-and merges the files with ``verilator_coverage``. Line points are statement
+``build/cov`` with Verilator line coverage and cover points
+(``--coverage-line --coverage-user``), runs every line of
+``dv/tests/cases/*.list`` with each run writing its own coverage file, and
+merges the files with ``verilator_coverage``. Line points are statement
 blocks, and branch points are the arms of every ``if``, ``case`` and
 conditional operator. Only ``rtl/*.sv`` is counted, because
 ``dv/coverage.vlt`` turns coverage off in the testbenches and in the checker
@@ -147,16 +148,10 @@ coverage file, a figure cannot be read, or the overall line or branch figure
 is under 90%. Annotated sources are written to ``build/cov/report/annotated``,
 where each uncovered point is marked ``%000000``.
 
-The following point is excluded in ``dv/coverage.vlt``. The exclusion is
-placed by line number, so it must be checked whenever the file changes.
-
-==================  ====  ==================================================
-File                Line  Reason
-==================  ====  ==================================================
-``fau_sync.sv``     626   default arm of the response case, unreachable
-                          because the two-bit answer code has an arm for
-                          every value
-==================  ====  ==================================================
+One arm is excluded: the default arm of the response case in ``fau_sync.sv``,
+which cannot be reached because the two-bit answer code has an arm for every
+value. A ``verilator coverage_off`` and ``coverage_on`` pragma pair is placed
+around the arm, so the exclusion moves with it when the file changes.
 
 All 89 runs of the lists passed, and the following figures were measured.
 Files without coverage points (``fau_pkg.sv``, ``fau_top.sv``) are omitted.
@@ -181,8 +176,8 @@ File                       Lines     Covered    Branches   Covered
 ``fau_sched.sv``           100.0%    4/4        100.0%     2/2
 ``fau_sched_cam.sv``       100.0%    7/7        100.0%     10/10
 ``fau_sched_issue.sv``     100.0%    9/9        100.0%     14/14
-``fau_sched_snoop.sv``     100.0%    19/19      100.0%     24/24
-``fau_sched_table.sv``     100.0%    52/52      100.0%     92/92
+``fau_sched_snoop.sv``     100.0%    17/17      100.0%     22/22
+``fau_sched_table.sv``     100.0%    50/50      100.0%     90/90
 ``fau_store.sv``           100.0%    2/2        100.0%     4/4
 ``fau_store_banks.sv``     100.0%    12/12      100.0%     8/8
 ``fau_store_fill.sv``      100.0%    11/11      100.0%     18/18
@@ -195,7 +190,7 @@ File                       Lines     Covered    Branches   Covered
 ``fau_sync_evq.sv``        100.0%    8/8        100.0%     14/14
 ``fau_sync_pick.sv``       100.0%    14/14      95.8%      23/24
 ``fau_sync_sweep.sv``      100.0%    1/1        100.0%     6/6
-overall                    99.1%     456/460    99.2%      921/928
+overall                    99.1%     452/456    99.2%      917/924
 =========================  ========  =========  =========  =========
 
 The points that no test reaches are listed below. They are not excluded.
@@ -219,10 +214,103 @@ File                        Line  Point not reached
 ``fau_sync_pick.sv``        57    a pick kept on its entry (``keep``)
 ==========================  ====  =============================================
 
-The target is not yet part of CI. It does not collect cover points
-(``--coverage-user``), because the top-level testbench has no cover groups.
-The scheduler testbench checks its own corner events (see Tests), and the
-store checker's cover property ``c_fill_full`` is not collected.
+Cover points
+------------
+
+The cover points of the test plan are cover properties and covergroups in the
+cover modules ``rtl/chk/fau_<unit>_cov.sv``. Each module is bound into the
+unit whose signals it reads and only observes them. The scheduler, store and
+synchronization cover modules are also built into their unit testbenches.
+``make coverage`` adds up the count of each point over every run and instance
+and prints one line per point after the line and branch table. A cover property
+is named by its module and label (``fau_store_cov.bank_hold``), a covergroup
+bin by covergroup, coverpoint and bin (``response.status.retry``).
+
+``dv/cover_points.txt`` lists the planned points and ``dv/cover_exclude.txt``
+the excluded ones, each with its reason. The target fails if a planned point
+is missing from the coverage data, if a point that is not excluded was never
+reached, or if an excluded point was reached. A point in the data that is not
+planned is printed and must be reached as well. Excluded are the 29
+combinations of opcode, size and ``nr`` that fail the opcode check, and the
+codes ``LOG_CREDIT`` and ``LOG_FILL``, which only the error log carries.
+
+The tests that reached each point in the last run of ``make coverage`` are
+listed below. A unit testbench is named by its unit.
+
+=====================================  ===================  ========================================  ========================================
+Point                                  Module               Reached when                              Reached by
+=====================================  ===================  ========================================  ========================================
+``response.status.ok``                 ``fau_top_cov``      a response with status OK leaves on the   every top-level test but errors
+                                                            fabric port
+``response.status.recheck``            ``fau_top_cov``      the same with RECHECK                     ticket_lock, producer_consumer,
+                                                                                                      waitne_snoop, waitne_evict,
+                                                                                                      every_error_status
+``response.status.timeout``            ``fau_top_cov``      the same with TIMEOUT                     waitne_timeout, every_error_status
+``response.status.retry``              ``fau_top_cov``      the same with RETRY                       wait_table_full, every_error_status
+``response.status.aborted``            ``fau_top_cov``      the same with ABORTED                     barrier, barrier_reset_release,
+                                                                                                      every_error_status
+``response.status.error_align``        ``fau_top_cov``      the same with ERR_ALIGN                   errors, every_error_status
+``response.status.error_region``       ``fau_top_cov``      the same with ERR_REGION                  errors, rand_init, reset_mid_traffic,
+                                                                                                      every_error_status
+``response.status.error_opcode``       ``fau_top_cov``      the same with ERR_OPCODE                  errors, every_error_status
+``response.status.error_barrier``      ``fau_top_cov``      the same with ERR_BARRIER                 barrier, every_error_status
+``reset_in_mid_traffic``               ``fau_top_cov``      ``rst_n`` asserted while an operation of  reset_mid_traffic
+                                                            a region is in flight
+``dispatched_request.kind``            ``fau_ingress_cov``  a request of that opcode, size and        rand_all_ops (the 38 kinds of SWAP to
+                                                            ``nr`` leaves ingress after its checks    MAXU and CAS), waitne_write and nine
+                                                                                                      more (WAITNE.D), barrier (BARRIER.W and
+                                                                                                      .D), not reached: WAITNE.W and BARRIER.Q
+``request_buffer_full``                ``fau_ingress_cov``  all 128 request buffer entries in use     backpressure, egress_no_credit,
+                                                                                                      perf_random_lines, hot_row_bank,
+                                                                                                      wait_table_full, every_error_status,
+                                                                                                      rand_amoadd_many_lines
+``first_request_after_ready``          ``fau_ingress_cov``  a flit accepted in the cycle after        rand_init, reset_mid_traffic
+                                                            ``fau_ready`` rises
+``line_table_full``                    ``fau_sched_cov``    every line-table entry but the reserved   rand_amoadd_many_lines,
+                                                            one in use                                perf_random_lines, backpressure and
+                                                                                                      seven more
+``line_table_full_snoop_entry_taken``  ``fau_sched_cov``    the same, with the reserved snoop entry   partial_eviction, reserved_entry_fill,
+                                                            taken                                     reset_mid_traffic
+``snoop_to_evicting_line``             ``fau_sched_cov``    a snoop lookup finds its line EVICTING    partial_eviction, rand_set_conflict,
+                                                                                                      snoop_in_release, sched
+``all_trackers_busy``                  ``fau_agent_cov``    all 48 trackers busy                      rand_amoadd_many_lines,
+                                                                                                      perf_random_lines, partial_eviction and
+                                                                                                      six more
+``snoop_during_rerequest``             ``fau_agent_cov``    a snoop taken while the home holds the    snoop_during_rerequest
+                                                            ReadOwn of the same line
+``bank_hold``                          ``fau_store_cov``    a bank hold raised                        hot_row_bank, store and 21 more
+``every_partial_slot_taken``           ``fau_store_cov``    all 8 partial slots in use                partial_eviction, clean_merge_evict,
+                                                                                                      rand_init, store
+``eviction_of_merged_line``            ``fau_store_cov``    a victim that holds a partial slot        store
+``snoop_of_merged_line``               ``fau_store_cov``    a snoop hit on a line that holds a        partial_eviction, clean_merge_snoop,
+                                                            partial slot                              clean_merge_evict, snoop_random, store
+                                                                                                      and five more
+``c_fill_full``                        ``fau_store_chk``    a fill beat refused by the full landing   partial_eviction, perf_random_lines,
+                                                            buffer                                    rand_amoadd_many_lines, store and
+                                                                                                      fifteen more
+``forwarding_run_of_16``               ``fau_alu_cov``      16 back-to-back operations on one word,   every_error_status, wait_table_full
+                                                            each after the first forwarded
+``cas_q_upper_half_fail``              ``fau_alu_cov``      a CAS.Q whose low 64 bits match and high  cas_q_upper_fail, rand_all_ops and seven
+                                                            64 bits differ                            more
+``wait_table_full``                    ``fau_sync_cov``     256 waiters and arrivals in the table     wait_table_full, every_error_status,
+                                                                                                      sync
+``barrier_reset_with_last_arrival``    ``fau_sync_cov``     a barrier reset in the cycle in which     barrier_reset_release, sync
+                                                            the last arrival would be decided
+``barrier_reset_after_last_arrival``   ``fau_sync_cov``     a barrier reset in the cycle after the    barrier_reset_release, sync
+                                                            last arrival was decided
+``apply_owned_to_passthru_in_flight``  ``fau_regs_cov``     an APPLY from OWNED to PASSTHRU held by   region_change_in_flight
+                                                            operations of the region in flight
+``apply_passthru_to_owned_in_flight``  ``fau_regs_cov``     an APPLY from PASSTHRU to OWNED held by   region_change_in_flight
+                                                            operations of the region in flight
+=====================================  ===================  ========================================  ========================================
+
+Two planned points are not reached, because no test sends a WAITNE of size W
+or a BARRIER of size Q, so ``make coverage`` fails. No top-level test evicts a line
+that still holds a partial, because the victim choice passes over such lines
+while another way of the set holds neither a partial nor a waiter, and only
+the store testbench reaches ``eviction_of_merged_line``. ``perf_hot_counter``
+does not reach ``forwarding_run_of_16``, because its operations fall at random
+on the two 8-byte words of one 16-byte slot.
 
 Not yet run
 -----------

@@ -93,7 +93,7 @@ LC_ALL=C awk -F"'" '
     count[name] += $3
   }
   END { for (name in count) print name, count[name] }' "$build/report/runs.dat" \
-  | sort > "$build/report/cover_points.txt"
+  | sort > "$build/report/cover_counts.txt"
 
 # every planned point must be in the data and hit, unless excluded with a reason
 for list in dv/cover_points.txt dv/cover_exclude.txt; do
@@ -148,5 +148,5 @@ awk -v plan=dv/cover_points.txt -v exclusions=dv/cover_exclude.txt '
       printf "ERROR: %d cover point problems\n", bad > "/dev/stderr"
       exit 1
     }
-  }' "$build/report/cover_points.txt" || status=1
+  }' "$build/report/cover_counts.txt" || status=1
 exit $status
