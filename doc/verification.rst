@@ -210,14 +210,28 @@ kill. Each row's test must pass on the unmutated design first. A row whose
 line has moved is applied where its old text now stands, and a row whose old
 text is gone is reported as such. A row may be waived only when the mutant is
 equivalent, with the reason in its test column, and at most two rows may be.
+Before the rows run, ``make mutant-equiv`` (``dv/mutants/equiv.sh``) proves
+every waived row equivalent. It applies the row to a copy of its file, renames
+the copy's module and runs ``dv/mutants/fau_<unit>_equiv.sby``, which drives
+the design and the copy with the same inputs from one reset and asserts that
+every output is equal, data while its valid is high. The proof is unbounded
+(k-induction) and is made at the full size. Registers without a reset start
+equal in both copies.
 
 =========  ==================================================================
 Result     Rows
 =========  ==================================================================
 killed     29
-waived     1 (M26, an allocation clear of a bit that is already clear)
+waived     1 (M26, an allocation clear of a bit that is already clear,
+           proved equivalent by ``fau_agent_equiv``, smtbmc bitwuzla,
+           k-induction depth 2)
 survived   0
 =========  ==================================================================
+
+M26 is not proved with eqy. eqy checks each partition from any state of the
+mutated copy, with matched registers as cut points, while M26 is equivalent
+only in states reachable from reset, where the beat bit of a free tracker is
+clear.
 
 M21 and M25 left the table because the barrier logic they were drawn on was
 rewritten and their lines are gone. M31 and M32 were drawn in their place.
@@ -226,9 +240,10 @@ Coverage
 --------
 
 ``make coverage`` builds the top-level and unit testbenches again in
-``build/cov`` with Verilator line coverage (``--coverage-line``), runs every
-line of the lists of ``make test`` with each run writing its own coverage file,
-and merges the files with ``verilator_coverage``. Line points are statement
+``build/cov`` with Verilator line coverage and cover points
+(``--coverage-line --coverage-user``), runs every line of
+the lists of ``make test`` with each run writing its own coverage file, and
+merges the files with ``verilator_coverage``. Line points are statement
 blocks, and branch points are the arms of every ``if``, ``case`` and
 conditional operator. Only ``rtl/*.sv`` is counted, because
 ``dv/coverage.vlt`` turns coverage off in the testbenches and in the checker
@@ -241,16 +256,10 @@ coverage file, a figure cannot be read, or the overall line or branch figure
 is under 90%. Annotated sources are written to ``build/cov/report/annotated``,
 where each uncovered point is marked ``%000000``.
 
-The following point is excluded in ``dv/coverage.vlt``. The exclusion is
-placed by line number, so it must be checked whenever the file changes.
-
-==================  ====  ==================================================
-File                Line  Reason
-==================  ====  ==================================================
-``fau_sync.sv``     626   default arm of the response case, unreachable
-                          because the two-bit answer code has an arm for
-                          every value
-==================  ====  ==================================================
+One arm is excluded: the default arm of the response case in ``fau_sync.sv``,
+which cannot be reached because the two-bit answer code has an arm for every
+value. A ``verilator coverage_off`` and ``coverage_on`` pragma pair is placed
+around the arm, so the exclusion moves with it when the file changes.
 
 All 89 runs of the lists passed, and the following figures were measured.
 Files without coverage points (``fau_pkg.sv``, ``fau_top.sv``) are omitted.
@@ -275,8 +284,8 @@ File                       Lines     Covered    Branches   Covered
 ``fau_sched.sv``           100.0%    4/4        100.0%     2/2
 ``fau_sched_cam.sv``       100.0%    7/7        100.0%     10/10
 ``fau_sched_issue.sv``     100.0%    9/9        100.0%     14/14
-``fau_sched_snoop.sv``     100.0%    19/19      100.0%     24/24
-``fau_sched_table.sv``     100.0%    52/52      100.0%     92/92
+``fau_sched_snoop.sv``     100.0%    17/17      100.0%     22/22
+``fau_sched_table.sv``     100.0%    50/50      100.0%     90/90
 ``fau_store.sv``           100.0%    2/2        100.0%     4/4
 ``fau_store_banks.sv``     100.0%    12/12      100.0%     8/8
 ``fau_store_fill.sv``      100.0%    11/11      100.0%     18/18
@@ -289,7 +298,7 @@ File                       Lines     Covered    Branches   Covered
 ``fau_sync_evq.sv``        100.0%    8/8        100.0%     14/14
 ``fau_sync_pick.sv``       100.0%    14/14      95.8%      23/24
 ``fau_sync_sweep.sv``      100.0%    1/1        100.0%     6/6
-overall                    99.1%     456/460    99.2%      921/928
+overall                    99.1%     452/456    99.2%      917/924
 =========================  ========  =========  =========  =========
 
 The points that no test reaches are listed below. They are not excluded.
@@ -313,13 +322,237 @@ File                        Line  Point not reached
 ``fau_sync_pick.sv``        57    a pick kept on its entry (``keep``)
 ==========================  ====  =============================================
 
-The target is not yet part of CI. It does not collect cover points
-(``--coverage-user``), because the top-level testbench has no cover groups.
-The scheduler testbench checks its own corner events (see Tests), and the
-store checker's cover property ``c_fill_full`` is not collected.
+Cover points
+------------
+
+The cover points of the test plan are cover properties and covergroups in the
+cover modules ``rtl/chk/fau_<unit>_cov.sv``. Each module is bound into the
+unit whose signals it reads and only observes them. The scheduler, store and
+synchronization cover modules are also built into their unit testbenches.
+``make coverage`` adds up the count of each point over every run and instance
+and prints one line per point after the line and branch table. A cover property
+is named by its module and label (``fau_store_cov.bank_hold``), a covergroup
+bin by covergroup, coverpoint and bin (``response.status.retry``).
+
+``dv/cover_points.txt`` lists the planned points and ``dv/cover_exclude.txt``
+the excluded ones, each with its reason. The target fails if a planned point
+is missing from the coverage data, if a point that is not excluded was never
+reached, or if an excluded point was reached. A point in the data that is not
+planned is printed and must be reached as well. Excluded are the 29
+combinations of opcode, size and ``nr`` that fail the opcode check, and the
+codes ``LOG_CREDIT`` and ``LOG_FILL``, which only the error log carries.
+
+The tests that reached each point in the last run of ``make coverage`` are
+listed below. A unit testbench is named by its unit.
+
+=====================================  ===================  ========================================  ========================================
+Point                                  Module               Reached when                              Reached by
+=====================================  ===================  ========================================  ========================================
+``response.status.ok``                 ``fau_top_cov``      a response with status OK leaves on the   every top-level test but errors
+                                                            fabric port
+``response.status.recheck``            ``fau_top_cov``      the same with RECHECK                     ticket_lock, producer_consumer,
+                                                                                                      waitne_snoop, waitne_evict,
+                                                                                                      every_error_status
+``response.status.timeout``            ``fau_top_cov``      the same with TIMEOUT                     waitne_timeout, every_error_status
+``response.status.retry``              ``fau_top_cov``      the same with RETRY                       wait_table_full, every_error_status
+``response.status.aborted``            ``fau_top_cov``      the same with ABORTED                     barrier, barrier_reset_release,
+                                                                                                      every_error_status
+``response.status.error_align``        ``fau_top_cov``      the same with ERR_ALIGN                   errors, every_error_status
+``response.status.error_region``       ``fau_top_cov``      the same with ERR_REGION                  errors, rand_init, reset_mid_traffic,
+                                                                                                      every_error_status
+``response.status.error_opcode``       ``fau_top_cov``      the same with ERR_OPCODE                  errors, every_error_status
+``response.status.error_barrier``      ``fau_top_cov``      the same with ERR_BARRIER                 barrier, every_error_status
+``reset_in_mid_traffic``               ``fau_top_cov``      ``rst_n`` asserted while an operation of  reset_mid_traffic
+                                                            a region is in flight
+``dispatched_request.kind``            ``fau_ingress_cov``  a request of that opcode, size and        rand_all_ops (the 38 kinds of SWAP to
+                                                            ``nr`` leaves ingress after its checks    MAXU and CAS), waitne_write and nine
+                                                                                                      more (WAITNE.D), barrier (BARRIER.W and
+                                                                                                      .D), not reached: WAITNE.W and BARRIER.Q
+``request_buffer_full``                ``fau_ingress_cov``  all 128 request buffer entries in use     backpressure, egress_no_credit,
+                                                                                                      perf_random_lines, hot_row_bank,
+                                                                                                      wait_table_full, every_error_status,
+                                                                                                      rand_amoadd_many_lines
+``first_request_after_ready``          ``fau_ingress_cov``  a flit accepted in the cycle after        rand_init, reset_mid_traffic
+                                                            ``fau_ready`` rises
+``line_table_full``                    ``fau_sched_cov``    every line-table entry but the reserved   rand_amoadd_many_lines,
+                                                            one in use                                perf_random_lines, backpressure and
+                                                                                                      seven more
+``line_table_full_snoop_entry_taken``  ``fau_sched_cov``    the same, with the reserved snoop entry   partial_eviction, reserved_entry_fill,
+                                                            taken                                     reset_mid_traffic
+``snoop_to_evicting_line``             ``fau_sched_cov``    a snoop lookup finds its line EVICTING    partial_eviction, rand_set_conflict,
+                                                                                                      snoop_in_release, sched
+``all_trackers_busy``                  ``fau_agent_cov``    all 48 trackers busy                      rand_amoadd_many_lines,
+                                                                                                      perf_random_lines, partial_eviction and
+                                                                                                      six more
+``snoop_during_rerequest``             ``fau_agent_cov``    a snoop taken while the home holds the    snoop_during_rerequest
+                                                            ReadOwn of the same line
+``bank_hold``                          ``fau_store_cov``    a bank hold raised                        hot_row_bank, store and 21 more
+``every_partial_slot_taken``           ``fau_store_cov``    all 8 partial slots in use                partial_eviction, clean_merge_evict,
+                                                                                                      rand_init, store
+``eviction_of_merged_line``            ``fau_store_cov``    a victim that holds a partial slot        store
+``snoop_of_merged_line``               ``fau_store_cov``    a snoop hit on a line that holds a        partial_eviction, clean_merge_snoop,
+                                                            partial slot                              clean_merge_evict, snoop_random, store
+                                                                                                      and five more
+``c_fill_full``                        ``fau_store_chk``    a fill beat refused by the full landing   partial_eviction, perf_random_lines,
+                                                            buffer                                    rand_amoadd_many_lines, store and
+                                                                                                      fifteen more
+``forwarding_run_of_16``               ``fau_alu_cov``      16 back-to-back operations on one word,   every_error_status, wait_table_full
+                                                            each after the first forwarded
+``cas_q_upper_half_fail``              ``fau_alu_cov``      a CAS.Q whose low 64 bits match and high  cas_q_upper_fail, rand_all_ops and seven
+                                                            64 bits differ                            more
+``wait_table_full``                    ``fau_sync_cov``     256 waiters and arrivals in the table     wait_table_full, every_error_status,
+                                                                                                      sync
+``barrier_reset_with_last_arrival``    ``fau_sync_cov``     a barrier reset in the cycle in which     barrier_reset_release, sync
+                                                            the last arrival would be decided
+``barrier_reset_after_last_arrival``   ``fau_sync_cov``     a barrier reset in the cycle after the    barrier_reset_release, sync
+                                                            last arrival was decided
+``apply_owned_to_passthru_in_flight``  ``fau_regs_cov``     an APPLY from OWNED to PASSTHRU held by   region_change_in_flight
+                                                            operations of the region in flight
+``apply_passthru_to_owned_in_flight``  ``fau_regs_cov``     an APPLY from PASSTHRU to OWNED held by   region_change_in_flight
+                                                            operations of the region in flight
+=====================================  ===================  ========================================  ========================================
+
+Two planned points are not reached, because no test sends a WAITNE of size W
+or a BARRIER of size Q, so ``make coverage`` fails. No top-level test evicts a line
+that still holds a partial, because the victim choice passes over such lines
+while another way of the set holds neither a partial nor a waiter, and only
+the store testbench reaches ``eviction_of_merged_line``. ``perf_hot_counter``
+does not reach ``forwarding_run_of_16``, because its operations fall at random
+on the two 8-byte words of one 16-byte slot.
+
+Formal proofs
+-------------
+
+``make formal`` runs every ``dv/formal/*.sby`` with SymbiYosys in
+``build/formal``, ``FORMAL_JOBS`` at a time (4 by default) and with a limit
+of ``FORMAL_TIMEOUT`` seconds per proof (300 by default). It prints one line
+per proof with its name, mode, depth, engine, result (PASS, FAIL, UNKNOWN,
+TIMEOUT or ERROR) and seconds, then a line with the number passed and
+failed. Any result but PASS fails the target. ``dv/formal/run.sh`` takes proof
+names to run a subset.
+
+Every proof is a pair of files named after the proof, ``<name>.sby`` and
+its harness ``<name>.sv``. The harness instantiates the unit or group of units
+that owns the property, reads the reduced-size build (``-DFAU_REDUCED``) with
+the simulation models of the RAM wrappers (``-USYNTHESIS``, because
+``read_slang`` defines ``SYNTHESIS``) and drives every input freely within the rules of the interface specification and
+the unit boundaries in the microarchitecture. Those rules are written as
+assumptions about the neighbours, and nothing more is assumed. Reset is
+asserted in the first cycle only. Properties are immediate assertions or a
+clocked ``assert property`` of one expression, because Yosys reads no other
+form. The ``.sby`` file states ``mode`` and, for ``bmc`` and for ``prove``
+with ``smtbmc``, ``depth`` in ``[options]``. Its first ``[engines]`` line is
+the engine that closes the proof, and ``[files]`` lists the sources relative
+to ``dv/formal``. A value of free choice that stays fixed for a whole run
+(a tracked response or requester id) is an input that the harness assumes
+stable, because ``read_slang`` does not read ``anyconst``. A ``.sby`` file
+holds one proof without tasks. Every property is written again as a concurrent assertion in the
+unit's checker module in ``rtl/chk``, so it is checked in every simulation.
+A proof in ``prove`` mode is unbounded. A ``bmc`` proof holds only up to its
+depth, counted in cycles from reset.
+
+=============================  ==========  ===========================  ==================  ===========================
+Property                       Unit        Mode, depth, engine          Proof               Also asserted in
+=============================  ==========  ===========================  ==================  ===========================
+every response taken from a    egress      prove, k-induction depth 4,  fau_egress_once     ``fau_egress_chk``
+source is sent exactly once,               smtbmc bitwuzla                                  (``a_one_per_accept``,
+unchanged, and none is                                                                      ``a_sent_was_taken``)
+invented
+a source with a pending        egress      prove, abc pdr               fau_egress_fair     ``fau_egress_chk``
+response is granted before                                                                  (``a_source_served``)
+more than 3 responses of
+other sources leave
+a flit is accepted exactly     ingress     prove, k-induction depth 4,  fau_ingress_credit  ``fau_ingress_chk``
+when it was sent with a                    smtbmc bitwuzla                                  (``a_credit_has_entry``,
+credit, and fabric credits,                                                                 ``a_credit_balance``)
+flit in stage A, entries in
+use and credits owed add up
+to ``NUM_ENTRIES``
+every request buffer entry is  ingress     prove, k-induction depth 4,  fau_ingress_credit  ``fau_ingress_chk``
+allocated while free, handed               smtbmc bitwuzla                                  (``a_alloc_owner_free``,
+off once and freed once, and                                                                ``a_disp_owner_ingress``,
+no entry between allocation                                                                 ``a_own_free_owner_ingress``,
+and hand-off is lost                                                                        ``a_free_map_matches_owner``,
+                                                                                            ``a_nothing_lost``)
+an accepted request leaves     ingress,    prove, k-induction depth 4,  fau_error_once      ``fau_ingress_chk``
+ingress once, and a request    egress      smtbmc bitwuzla                                  (``a_hand_off_was_accepted``),
+that fails its checks gets                                                                  ``fau_egress_chk``
+exactly one response, with                                                                  (``a_sent_was_taken``)
+its requester id and tag
+a tracker is allocated while   agent       prove, k-induction depth 4,  fau_agent_tracker   ``fau_agent_chk``
+free, sends one ReadOwn and                smtbmc bitwuzla                                  (``a_alloc_free_tracker``,
+is freed once, by the second                                                                ``a_tracker_alloc_once``,
+beat of its fill, and no two                                                                ``a_fill_forward_expected``,
+trackers hold one line                                                                      ``a_one_tracker_per_line``)
+every CompAck the scheduler    agent       prove, k-induction depth 4,  fau_agent_compack   ``fau_agent_chk``
+asks for is sent to the home               smtbmc bitwuzla                                  (``a_compack_one_per_entry``,
+once with its line, and its                                                                 ``a_ack_in_order``,
+acceptance is reported once                                                                 ``a_ack_done_once``,
+with its line table entry                                                                   ``a_ack_done_entry``)
+every write-back beat taken    agent       prove, abc pdr               fau_agent_wb        ``fau_agent_chk``
+from the store is sent to the                                                               (``a_wb_no_overwrite``,
+home once and unchanged, and                                                                ``a_wb_passed_once``,
+none is invented                                                                            ``a_wb_unchanged``)
+a snoop is answered once,      agent       prove, abc pdr               fau_agent_snoop     ``fau_agent_chk``
+with its id, a miss in one                                                                  (``a_snprsp_for_open_snoop``,
+beat and a hit in two, and                                                                  ``a_snprsp_hit_beat_order``,
+its last beat leaves within                                                                 ``a_snoop_own_bound``)
+4 cycles of the agent's own
+after it was taken
+=============================  ==========  ===========================  ==================  ===========================
+
+Each proof covers the units named in the table, and the rules it assumes of
+the neighbours are listed below. No proof follows a request from the fabric to
+its response through the scheduler, the ALU or the synchronization unit. That
+every accepted request gets exactly one response is proved for requests that
+fail their checks (``fau_error_once``). For the others it rests on the unit
+proofs together with the top-level scoreboard, which checks it in every test.
+
+``fau_egress_once``
+   The proof tracks one response of free value that the sources present at
+   most once. Each source keeps a pending response stable, the ALU queue is
+   pushed only with a free response slot, and the fabric grants at most 255
+   credits beyond those spent. It does not cover the order of responses,
+   which is free, nor the time a response waits for credits.
+``fau_egress_fair``
+   The assumptions are those of ``fau_egress_once``. With the order kept in
+   each queue, a response behind ``n`` others in its queue leaves within
+   ``4(n + 1) - 1`` sends, but only the bound per source is proved.
+``fau_ingress_credit``
+   The fabric may send a flit in any cycle, with or without a credit, and the
+   region table, the hold and every ready are free. The scheduler frees only
+   entries handed to it, each once, and never one entry on both free ports in
+   one cycle. The proof does not cover the checks, the routing decision or the
+   contents of the request buffer.
+``fau_error_once``
+   Ingress and egress are proved together, with the rules of both proofs
+   above. One requester id and tag of free value is used by at most one
+   flit, and the ALU, the scheduler and the synchronization unit never answer
+   it, so the proof says nothing about responses to requests that were handed
+   on. Which checks a request fails is not covered.
+``fau_agent_tracker``
+   The home may send any fill beat, keeping it stable until taken. The
+   scheduler asks for a line once per line table entry until the second beat
+   of its fill has passed to the store, and no two entries ask for one line.
+   The proof does not cover the contents of a fill.
+``fau_agent_compack``
+   The scheduler asks for a CompAck of a line table entry only after the
+   acceptance of the entry's previous one has been reported, and keeps a
+   pending request unchanged. The home may refuse CompAcks for any time.
+``fau_agent_wb``
+   The store keeps a pending beat unchanged, and the home may refuse beats
+   for any time. The proof does not cover the beat order or the line of a
+   write-back, which ``fau_agent_chk`` checks in simulation.
+``fau_agent_snoop``
+   Cycles in which the agent waits for the scheduler's hand-off or verdict,
+   for a beat from the store or for the home to take a response beat do not
+   count toward the 4 cycles. The scheduler answers only a snoop it took, and
+   the store sends two beats, in order, only after a hit. The latency of the
+   scheduler and the store, and so the 24-cycle limit of the whole block, is
+   not covered (see ``perf_snoop_latency``).
 
 Not yet run
 -----------
 
-The SymbiYosys proofs, the gate-level run from an unknown state and the layout
-flow have not been run on this design.
+The gate-level run from an unknown state and the layout flow have not been
+run on this design.

@@ -29,14 +29,21 @@ module fau_agent_chk
     input logic                      agent_sched_readown_ready,
     input logic                      sched_agent_compack_valid,
     input logic                      agent_sched_compack_ready,
+    input fau_compack_t              sched_agent_compack,
+    input logic                      agent_sched_ack_done_valid,
+    input logic         [ LTE_W-1:0] agent_sched_ack_done_lte,
     input logic                      agent_sched_snoop_valid,
     input logic         [LINE_W-1:0] agent_sched_snoop_line,
     input logic                      sched_agent_snoop_ready,
     input logic                      sched_agent_snoop_res_valid,
+    input fau_snp_res_e              sched_agent_snoop_res,
 
     input logic           agent_store_fill_valid,
     input fau_fill_beat_t agent_store_fill,
     input logic           store_agent_fill_ready,
+    input logic           store_agent_wb_valid,
+    input fau_wb_t        store_agent_wb,
+    input logic           agent_store_wb_ready,
     input logic           store_agent_snp_valid,
     input fau_line_beat_t store_agent_snp,
     input logic           agent_store_snp_ready,
@@ -49,15 +56,15 @@ module fau_agent_chk
 );
 
   // readowns in scheduler order, as the agent keeps that order
-  fau_readown_t                    readown_queue     [           $];
+  fau_readown_t                    readown_queue      [           $];
   fau_readown_t                    readown_sent;
-  logic         [       LTE_W-1:0] tracker_lte_q     [NUM_TRACKERS];
-  logic         [       WAY_W-1:0] tracker_way_q     [NUM_TRACKERS];
+  logic         [       LTE_W-1:0] tracker_lte_q      [NUM_TRACKERS];
+  logic         [       WAY_W-1:0] tracker_way_q      [NUM_TRACKERS];
 
   // home-side view of the trackers
   logic         [NUM_TRACKERS-1:0] outstanding_q;
   logic         [NUM_TRACKERS-1:0] next_beat_q;
-  logic         [      LINE_W-1:0] tracker_line_q    [NUM_TRACKERS];
+  logic         [      LINE_W-1:0] tracker_line_q     [NUM_TRACKERS];
   logic                            req_take;
   logic                            fill_take;
   logic                            fill_forward;
@@ -65,6 +72,7 @@ module fau_agent_chk
   logic                            fill_expected;
   logic         [      LINE_W-1:0] fill_line;
   logic         [      ADDR_W-1:0] drop_addr;
+  logic                            tracker_line_clash;
 
   // snoop bookkeeping
   logic                            snoop_open_q;
@@ -76,11 +84,32 @@ module fau_agent_chk
   logic                            store_snp_take;
   logic                            store_snp_beat_q;
 
+  // agent's own cycles on an open snoop
+  localparam int unsigned SNOOP_OWN_BOUND = 4;
+  logic                       snoop_data_q;
+  logic                       snoop_waiting;
+  logic         [        7:0] snoop_own_q;
+  logic                       snoop_last_beat;
+
+  // CompAck requests in scheduler order, and the entries waiting for one
+  fau_compack_t               compack_queue       [$];
+  logic         [NUM_LTE-1:0] compack_pending_q;
+  logic                       compack_push;
+  logic                       ack_take;
+  logic                       ack_line_expected;
+  logic                       ack_done_expected_q;
+  logic         [  LTE_W-1:0] ack_done_lte_q;
+
+  // the write-back beat held between the store and the home
+  logic                       wb_store_take;
+  logic                       wb_held_valid_q;
+  fau_wb_t                    wb_held_q;
+
   // write-back order
-  logic                            wb_take;
-  logic                            wb_second_q;
-  logic         [      LINE_W-1:0] wb_line_q;
-  logic                            wb_dirty_q;
+  logic                       wb_take;
+  logic                       wb_second_q;
+  logic         [ LINE_W-1:0] wb_line_q;
+  logic                       wb_dirty_q;
 
   assign req_take = fau_home_req_valid && home_fau_req_ready;
   assign fill_take = home_fau_fill_valid && fau_home_fill_ready;
@@ -130,6 +159,19 @@ module fau_agent_chk
     if (readown_queue.size() != 0) readown_sent = readown_queue[0];
   end
 
+  // two trackers on one line, the pending ReadOwn included
+  always_comb begin
+    tracker_line_clash = 1'b0;
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      if (outstanding_q[t] && fau_home_req_valid && (tracker_line_q[t] == fau_home_req.line))
+        tracker_line_clash = 1'b1;
+      for (int u = t + 1; u < NUM_TRACKERS; u++) begin
+        if (outstanding_q[t] && outstanding_q[u] && (tracker_line_q[t] == tracker_line_q[u]))
+          tracker_line_clash = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (req_take && (int'(fau_home_req.trk) < NUM_TRACKERS)) begin
       tracker_line_q[fau_home_req.trk] <= fau_home_req.line;
@@ -160,6 +202,62 @@ module fau_agent_chk
     end
   end
 
+  assign wb_store_take = store_agent_wb_valid && agent_store_wb_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wb_held_valid_q <= 1'b0;
+    else if (wb_store_take || wb_take) wb_held_valid_q <= wb_store_take;
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_store_take) wb_held_q <= store_agent_wb;
+  end
+
+  assign compack_push = sched_agent_compack_valid && agent_sched_compack_ready;
+  assign ack_take = fau_home_ack_valid && home_fau_ack_ready;
+
+  always_comb begin
+    ack_line_expected = (compack_queue.size() != 0) && (compack_queue[0].line == fau_home_ack_line);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compack_queue.delete();
+      compack_pending_q   <= '0;
+      ack_done_expected_q <= 1'b0;
+      ack_done_lte_q      <= '0;
+    end else begin
+      ack_done_expected_q <= ack_take;
+      if (ack_take && (compack_queue.size() != 0)) begin
+        ack_done_lte_q <= compack_queue[0].lte;
+        void'(compack_queue.pop_front());
+      end
+      if (compack_push) compack_queue.push_back(sched_agent_compack);
+      if (agent_sched_ack_done_valid) compack_pending_q[agent_sched_ack_done_lte] <= 1'b0;
+      if (compack_push) compack_pending_q[sched_agent_compack.lte] <= 1'b1;
+    end
+  end
+
+  // cycles spent waiting for the scheduler, the store or the home do not count
+  assign snoop_last_beat = snprsp_take && (!fau_home_snprsp.hit || fau_home_snprsp.beat);
+  assign snoop_waiting = (agent_sched_snoop_valid && !sched_agent_snoop_ready)
+                      || (snoop_at_sched_q && !sched_agent_snoop_res_valid)
+                      || (snoop_data_q && !store_agent_snp_valid)
+                      || (fau_home_snprsp_valid && !home_fau_snprsp_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_data_q <= 1'b0;
+      snoop_own_q  <= '0;
+    end else begin
+      if (sched_agent_snoop_res_valid && snoop_at_sched_q)
+        snoop_data_q <= (sched_agent_snoop_res == SNP_HIT);
+      if (store_snp_take && store_agent_snp.beat) snoop_data_q <= 1'b0;
+      if (snoop_last_beat) snoop_own_q <= '0;
+      else if (snoop_open_q && !snoop_waiting) snoop_own_q <= snoop_own_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_second_q <= 1'b0;
@@ -187,6 +285,14 @@ module fau_agent_chk
   a_req_tracker_not_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
     req_take |-> !outstanding_q[fau_home_req.trk]);
+
+  a_tracker_alloc_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tracker_busy_q == (outstanding_q | ((fau_home_req_valid && (fau_home_req.trk < TRK_W'(NUM_TRACKERS))) ?
+        NUM_TRACKERS'(1) << fau_home_req.trk : '0)));
+
+  a_one_tracker_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !tracker_line_clash);
 
   a_req_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -268,9 +374,40 @@ module fau_agent_chk
       store_agent_snp.data
   ));
 
+  a_snoop_own_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_own_q <= 8'(SNOOP_OWN_BOUND));
+
   a_snoop_closed_before_next :
   assert property (@(posedge clk) disable iff (!rst_n)
     snprsp_take && (!fau_home_snprsp.hit || fau_home_snprsp.beat) |=> !fau_home_snprsp_valid);
+
+  // one CompAck per request, in order, reported once
+  a_compack_one_per_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    compack_push |-> !compack_pending_q[sched_agent_compack.lte]);
+
+  a_ack_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_take |-> ack_line_expected);
+
+  a_ack_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    agent_sched_ack_done_valid == ack_done_expected_q);
+
+  a_ack_done_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    agent_sched_ack_done_valid |-> agent_sched_ack_done_lte == ack_done_lte_q);
+
+  // write-back beats pass once and unchanged
+  a_wb_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wb_store_take |-> !wb_held_valid_q || wb_take);
+
+  a_wb_passed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fau_home_wb_valid == wb_held_valid_q);
+
+  a_wb_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fau_home_wb_valid |-> fau_home_wb == wb_held_q);
 
   // write-back order
   a_wb_beat_order :
@@ -370,13 +507,20 @@ bind fau_agent fau_agent_chk u_fau_agent_chk (
     .agent_sched_readown_ready  (agent_sched_readown_ready),
     .sched_agent_compack_valid  (sched_agent_compack_valid),
     .agent_sched_compack_ready  (agent_sched_compack_ready),
+    .sched_agent_compack        (sched_agent_compack),
+    .agent_sched_ack_done_valid (agent_sched_ack_done_valid),
+    .agent_sched_ack_done_lte   (agent_sched_ack_done_lte),
     .agent_sched_snoop_valid    (agent_sched_snoop_valid),
     .agent_sched_snoop_line     (agent_sched_snoop_line),
     .sched_agent_snoop_ready    (sched_agent_snoop_ready),
     .sched_agent_snoop_res_valid(sched_agent_snoop_res_valid),
+    .sched_agent_snoop_res      (sched_agent_snoop_res),
     .agent_store_fill_valid     (agent_store_fill_valid),
     .agent_store_fill           (agent_store_fill),
     .store_agent_fill_ready     (store_agent_fill_ready),
+    .store_agent_wb_valid       (store_agent_wb_valid),
+    .store_agent_wb             (store_agent_wb),
+    .agent_store_wb_ready       (agent_store_wb_ready),
     .store_agent_snp_valid      (store_agent_snp_valid),
     .store_agent_snp            (store_agent_snp),
     .agent_store_snp_ready      (agent_store_snp_ready),
