@@ -368,55 +368,72 @@ unit's checker module in ``rtl/chk``, so it is checked in every simulation.
 A proof in ``prove`` mode is unbounded. A ``bmc`` proof holds only up to its
 depth, counted in cycles from reset.
 
-=============================  ==========  ===========================  ==================  ===========================
-Property                       Unit        Mode, depth, engine          Proof               Also asserted in
-=============================  ==========  ===========================  ==================  ===========================
-every response taken from a    egress      prove, k-induction depth 4,  fau_egress_once     ``fau_egress_chk``
-source is sent exactly once,               smtbmc bitwuzla                                  (``a_one_per_accept``,
-unchanged, and none is                                                                      ``a_sent_was_taken``)
+=============================  ==========  ===========================  ======================  ===========================
+Property                       Unit        Mode, depth, engine          Proof                   Also asserted in
+=============================  ==========  ===========================  ======================  ===========================
+every response taken from a    egress      prove, k-induction depth 4,  fau_egress_once         ``fau_egress_chk``
+source is sent exactly once,               smtbmc bitwuzla                                      (``a_one_per_accept``,
+unchanged, and none is                                                                          ``a_sent_was_taken``)
 invented
-a source with a pending        egress      prove, abc pdr               fau_egress_fair     ``fau_egress_chk``
-response is granted before                                                                  (``a_source_served``)
+a source with a pending        egress      prove, abc pdr               fau_egress_fair         ``fau_egress_chk``
+response is granted before                                                                      (``a_source_served``)
 more than 3 responses of
 other sources leave
-a flit is accepted exactly     ingress     prove, k-induction depth 4,  fau_ingress_credit  ``fau_ingress_chk``
-when it was sent with a                    smtbmc bitwuzla                                  (``a_credit_has_entry``,
-credit, and fabric credits,                                                                 ``a_credit_balance``)
+a flit is accepted exactly     ingress     prove, k-induction depth 4,  fau_ingress_credit      ``fau_ingress_chk``
+when it was sent with a                    smtbmc bitwuzla                                      (``a_credit_has_entry``,
+credit, and fabric credits,                                                                     ``a_credit_balance``)
 flit in stage A, entries in
 use and credits owed add up
 to ``NUM_ENTRIES``
-every request buffer entry is  ingress     prove, k-induction depth 4,  fau_ingress_credit  ``fau_ingress_chk``
-allocated while free, handed               smtbmc bitwuzla                                  (``a_alloc_owner_free``,
-off once and freed once, and                                                                ``a_disp_owner_ingress``,
-no entry between allocation                                                                 ``a_own_free_owner_ingress``,
-and hand-off is lost                                                                        ``a_free_map_matches_owner``,
-                                                                                            ``a_nothing_lost``)
-an accepted request leaves     ingress,    prove, k-induction depth 4,  fau_error_once      ``fau_ingress_chk``
-ingress once, and a request    egress      smtbmc bitwuzla                                  (``a_hand_off_was_accepted``),
-that fails its checks gets                                                                  ``fau_egress_chk``
-exactly one response, with                                                                  (``a_sent_was_taken``)
+every request buffer entry is  ingress     prove, k-induction depth 4,  fau_ingress_credit      ``fau_ingress_chk``
+allocated while free, handed               smtbmc bitwuzla                                      (``a_alloc_owner_free``,
+off once and freed once, and                                                                    ``a_disp_owner_ingress``,
+no entry between allocation                                                                     ``a_own_free_owner_ingress``,
+and hand-off is lost                                                                            ``a_free_map_matches_owner``,
+                                                                                                ``a_nothing_lost``)
+an accepted request leaves     ingress,    prove, k-induction depth 4,  fau_error_once          ``fau_ingress_chk``
+ingress once, and a request    egress      smtbmc bitwuzla                                      (``a_hand_off_was_accepted``),
+that fails its checks gets                                                                      ``fau_egress_chk``
+exactly one response, with                                                                      (``a_sent_was_taken``)
 its requester id and tag
-a tracker is allocated while   agent       prove, k-induction depth 4,  fau_agent_tracker   ``fau_agent_chk``
-free, sends one ReadOwn and                smtbmc bitwuzla                                  (``a_alloc_free_tracker``,
-is freed once, by the second                                                                ``a_tracker_alloc_once``,
-beat of its fill, and no two                                                                ``a_fill_forward_expected``,
-trackers hold one line                                                                      ``a_one_tracker_per_line``)
-every CompAck the scheduler    agent       prove, k-induction depth 4,  fau_agent_compack   ``fau_agent_chk``
-asks for is sent to the home               smtbmc bitwuzla                                  (``a_compack_one_per_entry``,
-once with its line, and its                                                                 ``a_ack_in_order``,
-acceptance is reported once                                                                 ``a_ack_done_once``,
-with its line table entry                                                                   ``a_ack_done_entry``)
-every write-back beat taken    agent       prove, abc pdr               fau_agent_wb        ``fau_agent_chk``
-from the store is sent to the                                                               (``a_wb_no_overwrite``,
-home once and unchanged, and                                                                ``a_wb_passed_once``,
-none is invented                                                                            ``a_wb_unchanged``)
-a snoop is answered once,      agent       prove, abc pdr               fau_agent_snoop     ``fau_agent_chk``
-with its id, a miss in one                                                                  (``a_snprsp_for_open_snoop``,
-beat and a hit in two, and                                                                  ``a_snprsp_hit_beat_order``,
-its last beat leaves within                                                                 ``a_snoop_own_bound``)
+a tracker is allocated while   agent       prove, k-induction depth 4,  fau_agent_tracker       ``fau_agent_chk``
+free, sends one ReadOwn and                smtbmc bitwuzla                                      (``a_alloc_free_tracker``,
+is freed once, by the second                                                                    ``a_tracker_alloc_once``,
+beat of its fill, and no two                                                                    ``a_fill_forward_expected``,
+trackers hold one line                                                                          ``a_one_tracker_per_line``)
+every CompAck the scheduler    agent       prove, k-induction depth 4,  fau_agent_compack       ``fau_agent_chk``
+asks for is sent to the home               smtbmc bitwuzla                                      (``a_compack_one_per_entry``,
+once with its line, and its                                                                     ``a_ack_in_order``,
+acceptance is reported once                                                                     ``a_ack_done_once``,
+with its line table entry                                                                       ``a_ack_done_entry``)
+every write-back beat taken    agent       prove, abc pdr               fau_agent_wb            ``fau_agent_chk``
+from the store is sent to the                                                                   (``a_wb_no_overwrite``,
+home once and unchanged, and                                                                    ``a_wb_passed_once``,
+none is invented                                                                                ``a_wb_unchanged``)
+a snoop is answered once,      agent       prove, abc pdr               fau_agent_snoop         ``fau_agent_chk``
+with its id, a miss in one                                                                      (``a_snprsp_for_open_snoop``,
+beat and a hit in two, and                                                                      ``a_snprsp_hit_beat_order``,
+its last beat leaves within                                                                     ``a_snoop_own_bound``)
 4 cycles of the agent's own
 after it was taken
-=============================  ==========  ===========================  ==================  ===========================
+the location of a snooped or   store       prove, abc pdr               fau_store_gone_tags     ``fau_store_chk``
+released line is invalid                                                                        (``a_snooped_line_gone``,
+after its read-out, and no                                                                      ``a_released_line_gone``),
+other valid way of its set                                                                      ``fau_store_tags_chk``
+holds the line, which is                                                                        (``a_line_in_one_way``)
+never valid in two ways
+no partial slot holds a        store       prove, abc pdr               fau_store_gone_partial  ``fau_store_chk``
+location after the read-out                                                                     (``a_snooped_line_gone``,
+of its snoop, victim or                                                                         ``a_released_line_gone``)
+release, and during the read
+every slot of the location is
+leaving
+no landing buffer slot holds   store       prove, k-induction depth 4,  fau_store_gone_fill     ``fau_store_chk``
+a line when it is answered or              smtbmc bitwuzla                                      (``a_snooped_line_gone``,
+released, and a line is in at                                                                   ``a_released_line_gone``)
+most one slot, only while it
+is being filled
+=============================  ==========  ===========================  ======================  ===========================
 
 Each proof covers the units named in the table, and the rules it assumes of
 the neighbours are listed below. No proof follows a request from the fabric to
@@ -467,6 +484,33 @@ proofs together with the top-level scoreboard, which checks it in every test.
    the store sends two beats, in order, only after a hit. The latency of the
    scheduler and the store, and so the 24-cycle limit of the whole block, is
    not covered (see ``perf_snoop_latency``).
+``fau_store_gone_tags``
+   One line of free choice is watched in the tag unit. The landing buffer
+   installs the line only while no valid way of its set holds it, because the
+   home fills only a line that the unit does not hold. The invalidate inputs
+   from the outbound path are free, and the property is stated from the
+   invalidate of the way that holds the line. No state flop of the property
+   depends on the tag RAMs, so their read data plays no part. Whether the
+   outbound path sends that invalidate for every snoop and release is not
+   covered.
+``fau_store_gone_partial``
+   One location of free choice is watched. No merge names it from its snoop,
+   victim or release request until the outbound path frees its partial,
+   because a line being read out is EVICTING or held by its snoop entry and
+   so no merge lookup hits it. The free pulses and their locations are
+   otherwise free. The proof holds until the next merge of the location is
+   accepted, and it does not cover the sums folded into the outbound line.
+``fau_store_gone_fill``
+   One line of free choice is watched. The agent passes the two beats of a
+   fill in order and fills the line once per ReadOwn, only while the store
+   does not hold it. The line is answered or released (a free input) only
+   after its install, because the home snoops a line only after its CompAck
+   and a release starts only from an installed line.
+
+Together the three store proofs cover every copy that ``a_snooped_line_gone``
+and ``a_released_line_gone`` look for, but not the handshakes that link them.
+The whole store was not proved, because it needs about 20 cycles to reach the
+first snoop answer and PDR did not close on its 1,000 to 1,800 latches.
 
 Not yet run
 -----------

@@ -36,6 +36,27 @@ module fau_store_tags_chk
                      && !evicting_q[{alu_wr_loc.set, alu_wr_loc.way}]
                      && loc_tag_q[{alu_wr_loc.set, alu_wr_loc.way}] == lte_tag_q[alu_occ[3].lte]);
 
+  // a line is never valid in two ways of its set
+  function automatic logic line_twice(logic [NUM_LOCS-1:0] valid,
+                                      logic [NUM_LOCS-1:0][LINE_TAG_W-1:0] tags);
+    logic twice;
+    twice = 1'b0;
+    for (int s = 0; s < NUM_SETS; s++) begin
+      for (int a = 0; a < NUM_WAYS; a++) begin
+        for (int b = a + 1; b < NUM_WAYS; b++) begin
+          if (valid[s*NUM_WAYS+a] && valid[s*NUM_WAYS+b]
+              && tags[s*NUM_WAYS+a] == tags[s*NUM_WAYS+b]) begin
+            twice = 1'b1;
+          end
+        end
+      end
+    end
+    return twice;
+  endfunction
+
+  a_line_in_one_way :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_twice(valid_q, loc_tag_q));
+
   // a line with a partial is written back dirty
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_partial
     assert property (@(posedge clk) disable iff (!rst_n)
