@@ -43,12 +43,14 @@ module fau_sched_issue
   logic           [ SLOT_W-1:0] slots_q;
   logic           [  LTE_W-1:0] burst_lte_q;
   logic           [BURST_W-1:0] burst_count_q;
+  logic                         newfill_last_q;
   logic           [ WAIT_W-1:0] recheck_wait_q;
 
   logic                         i_load;
   logic                         slot_free;
   logic                         pick_valid;
   logic                         burst_keep;
+  logic                         newfill_first;
   logic           [NUM_LTE-1:0] newfill_gnt;
   logic           [NUM_LTE-1:0] rr_gnt;
   logic           [NUM_LTE-1:0] pick;
@@ -62,14 +64,17 @@ module fau_sched_issue
   logic                         recheck_take;
 
   // The stall only gates enables, to keep it off the line choice.
-  assign i_load      = !i_valid_q || !alu_sched_stall;
-  assign slot_free   = (slots_q != '0) && !sync_sched_throttle;
-  assign pick_valid  = (eligible != '0);
+  assign i_load        = !i_valid_q || !alu_sched_stall;
+  assign slot_free     = (slots_q != '0) && !sync_sched_throttle;
+  assign pick_valid    = (eligible != '0);
 
   // line choice: new fills, then the current burst, then round robin
-  assign newfill_gnt = newfill & ~(newfill - 1'b1);
-  assign burst_keep  = eligible[burst_lte_q] && (burst_count_q < BURST_W'(ISSUE_BURST));
-  assign rr_used     = (newfill == '0) && !burst_keep;
+  // A new fill never goes first twice in a row and starts no burst, so a
+  // stream of fills cannot hold off the round robin.
+  assign newfill_gnt   = newfill & ~(newfill - 1'b1);
+  assign newfill_first = (newfill != '0) && !newfill_last_q;
+  assign burst_keep    = eligible[burst_lte_q] && (burst_count_q < BURST_W'(ISSUE_BURST));
+  assign rr_used       = !newfill_first && !burst_keep;
 
   fau_rr_arb #(
       .N(NUM_LTE)
@@ -82,7 +87,7 @@ module fau_sched_issue
   );
 
   always_comb begin
-    if (newfill != '0) pick = newfill_gnt;
+    if (newfill_first) pick = newfill_gnt;
     else if (burst_keep) pick = NUM_LTE'(1) << burst_lte_q;
     else pick = rr_gnt;
   end
@@ -122,16 +127,19 @@ module fau_sched_issue
       i_valid_q      <= 1'b0;
       slots_q        <= SLOT_W'(ALU_RSP_SLOTS);
       burst_lte_q    <= '0;
-      burst_count_q  <= '0;
+      burst_count_q  <= BURST_W'(ISSUE_BURST);
+      newfill_last_q <= 1'b0;
       recheck_wait_q <= '0;
     end else begin
       if (i_load) i_valid_q <= commit || recheck_take;
       slots_q <= slots_q + SLOT_W'(alu_sched_slot_ret) + SLOT_W'(egress_sched_slot_ret)
                  - SLOT_W'(commit);
       if (commit) begin
-        burst_lte_q <= commit_lte;
-        burst_count_q <= (burst_lte_q == commit_lte) && burst_keep ? burst_count_q + 1'b1
-                                                                   : BURST_W'(1);
+        burst_lte_q    <= commit_lte;
+        newfill_last_q <= newfill_first;
+        if (newfill_first) burst_count_q <= BURST_W'(ISSUE_BURST);
+        else if ((burst_lte_q == commit_lte) && burst_keep) burst_count_q <= burst_count_q + 1'b1;
+        else burst_count_q <= BURST_W'(1);
       end
       if (recheck_take || !sync_sched_recheck_valid) recheck_wait_q <= '0;
       else if (!recheck_force) recheck_wait_q <= recheck_wait_q + 1'b1;

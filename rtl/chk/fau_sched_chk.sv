@@ -84,14 +84,48 @@ module fau_sched_chk
     input logic                                         release_start,
     input logic         [         LTE_W-1:0]            release_lte,
     input logic                                         retire,
-    input logic         [         LTE_W-1:0]            retire_lte
+    input logic         [         LTE_W-1:0]            retire_lte,
+
+    input logic                                disp_take,
+    input logic     [NUM_LTE-1:0][        3:0] lte_state,
+    input logic     [NUM_LTE-1:0][ LINE_W-1:0] lte_line,
+    input fau_loc_t [NUM_LTE-1:0]              lte_loc,
+    input logic     [NUM_LTE-1:0][ENTRY_W-1:0] head_entry,
+    input logic     [        2:0]              snoop_state,
+    input logic     [  LTE_W-1:0]              snoop_target,
+    input logic     [ENTRY_W-1:0]              merge_entry,
+    input logic                                rr_used
 );
 
   localparam int unsigned RESERVED = NUM_LTE - 1;
+  localparam int unsigned PICKS_W = $clog2(ISSUE_BURST + 2);
+
+  // state encodings of fau_sched_table and fau_sched_snoop
+  localparam logic [3:0] S_READY = 4'd4;
+  localparam logic [3:0] S_SNOOPED = 4'd5;
+  localparam logic [2:0] SN_DRAIN = 3'd5;
 
   logic [NUM_LTE-1:0][3:0] state_events;
   logic [NUM_LTE-1:0] release_busy;
   logic snoop_answered_q;
+
+  // requests in arrival order
+  logic [NUM_ENTRIES-1:0] pend_q;
+  logic [NUM_ENTRIES-1:0][LINE_W-1:0] pend_line_q;
+  logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older_q;
+  logic [ENTRY_W-1:0] commit_entry;
+  logic commit_in_order;
+  logic merge_in_order;
+  logic retire_clean;
+
+  // picks since the last round-robin pick, and round-robin picks of other
+  // lines while a line stays eligible
+  logic [PICKS_W-1:0] other_picks_q;
+  logic [NUM_LTE-1:0][LTE_W-1:0] rr_others_q;
+
+  // stage I and the alu stages
+  fau_alu_occ_t [ALU_OCC_STAGES:0] ops;
+  logic [ALU_OCC_STAGES:0] op_line_ok;
 
   // events that move an entry between states
   always_comb begin
@@ -209,6 +243,99 @@ module fau_sched_chk
       snoop_idle
   ) |-> snoop_answered_q);
 
+  // per-line order
+  function automatic logic pop_ok(logic [ENTRY_W-1:0] entry, logic [LINE_W-1:0] line);
+    pop_ok = pend_q[entry] && (pend_line_q[entry] == line);
+    for (int y = 0; y < NUM_ENTRIES; y++) begin
+      if (pend_q[y] && older_q[y][entry] && (pend_line_q[y] == line)) pop_ok = 1'b0;
+    end
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q <= '0;
+    end else begin
+      for (int x = 0; x < NUM_ENTRIES; x++) begin
+        if ((commit && (commit_entry == ENTRY_W'(x)))
+            || (merge_valid && (merge_entry == ENTRY_W'(x)))) begin
+          pend_q[x] <= 1'b0;
+        end
+        if (disp_take && (ingress_sched_disp.entry == ENTRY_W'(x))) pend_q[x] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (disp_take) begin
+      pend_line_q[ingress_sched_disp.entry] <= ingress_sched_disp.line;
+      older_q[ingress_sched_disp.entry] <= '0;
+      for (int y = 0; y < NUM_ENTRIES; y++) older_q[y][ingress_sched_disp.entry] <= pend_q[y];
+    end
+  end
+
+  always_comb begin
+    commit_entry = head_entry[commit_lte];
+    commit_in_order = pop_ok(commit_entry, lte_line[commit_lte]);
+    merge_in_order = pop_ok(merge_entry, lte_line[res_lte]);
+    retire_clean = 1'b1;
+    for (int x = 0; x < NUM_ENTRIES; x++) begin
+      if (pend_q[x] && (pend_line_q[x] == lte_line[retire_lte])) retire_clean = 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disp_take |-> !pend_q[ingress_sched_disp.entry]);
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> commit_in_order);
+  assert property (@(posedge clk) disable iff (!rst_n) merge_valid |-> merge_in_order);
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> retire_clean);
+
+  // ops in flight keep their line ready, or snooped while it drains
+  always_comb begin
+    ops[0] = '{
+        valid: sched_alu_issue_valid,
+        recheck: sched_alu_issue.recheck,
+        lte: sched_alu_issue.lte,
+        loc: sched_alu_issue.loc
+    };
+    for (int s = 0; s < ALU_OCC_STAGES; s++) ops[s+1] = alu_occ[s];
+    for (int s = 0; s <= ALU_OCC_STAGES; s++) begin
+      op_line_ok[s] = (lte_loc[ops[s].lte] == ops[s].loc)
+          && ((lte_state[ops[s].lte] == S_READY)
+              || ((lte_state[ops[s].lte] == S_SNOOPED) && (snoop_state == SN_DRAIN)
+                  && (snoop_target == ops[s].lte)));
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> lte_state[commit_lte] == S_READY);
+  for (genvar s = 0; s <= ALU_OCC_STAGES; s++) begin : g_op
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ops[s].valid && !ops[s].recheck |-> op_line_ok[s]);
+  end
+
+  // issue progress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      other_picks_q <= '0;
+      rr_others_q   <= '0;
+    end else begin
+      if (commit && rr_used) other_picks_q <= '0;
+      else if (commit && (other_picks_q <= PICKS_W'(ISSUE_BURST))) begin
+        other_picks_q <= other_picks_q + 1'b1;
+      end
+      for (int e = 0; e < NUM_LTE; e++) begin
+        if (!eligible[e] || (commit && (commit_lte == LTE_W'(e)))) rr_others_q[e] <= '0;
+        else if (commit && rr_used && (rr_others_q[e] < LTE_W'(NUM_LTE - 1))) begin
+          rr_others_q[e] <= rr_others_q[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) other_picks_q <= PICKS_W'(ISSUE_BURST));
+  for (genvar e = 0; e < NUM_LTE; e++) begin : g_progress
+    assert property (@(posedge clk) disable iff (!rst_n) rr_others_q[e] <= LTE_W'(NUM_LTE - 2));
+  end
+
   // counter bounds
   // A request buffer entry is freed when its op leaves stage I, so a region
   // can count its ops in R, D, X and W on top of a full buffer.
@@ -313,5 +440,14 @@ bind fau_sched fau_sched_chk #(
     .release_start(u_table.release_start),
     .release_lte(u_table.release_lte),
     .retire(u_table.retire),
-    .retire_lte(u_table.retire_lte)
+    .retire_lte(u_table.retire_lte),
+    .disp_take(disp_take),
+    .lte_state(u_table.state_q),
+    .lte_line(lte_line),
+    .lte_loc(lte_loc),
+    .head_entry(head_entry),
+    .snoop_state(u_snoop.state_q),
+    .snoop_target(u_snoop.target_q),
+    .merge_entry(merge_entry),
+    .rr_used(u_issue.rr_used)
 );

@@ -25,6 +25,7 @@ module fau_sched_tb;
     CV_MERGE_QUEUED,
     CV_RECHECK_FORCE,
     CV_DEEP_SNOOP,
+    CV_FILL_STREAM,
     NUM_CV
   } cover_e;
 
@@ -34,7 +35,8 @@ module fau_sched_tb;
     SC_SNOOP,
     SC_PASSTHRU,
     SC_RESET,
-    SC_DEEP_SNOOP
+    SC_DEEP_SNOOP,
+    SC_FILL_STREAM
   } scenario_e;
 
   logic clk;
@@ -399,7 +401,8 @@ module fau_sched_tb;
   function automatic bit cover_needed(scenario_e sc, cover_e cv);
     if (sc == SC_HOT) return 1'b0;
     if (sc == SC_DEEP_SNOOP) return (cv == CV_DEEP_SNOOP);
-    if (cv == CV_DEEP_SNOOP) return 1'b0;
+    if (sc == SC_FILL_STREAM) return (cv == CV_FILL_STREAM);
+    if ((cv == CV_DEEP_SNOOP) || (cv == CV_FILL_STREAM)) return 1'b0;
     // few lines compete in the snoop scenario, so rechecks rarely wait long
     return !((sc == SC_SNOOP) && (cv == CV_RECHECK_FORCE));
   endfunction
@@ -449,6 +452,17 @@ module fau_sched_tb;
       end
       SC_PASSTHRU: begin
         hot_lines = 20;
+      end
+      // a waiting line behind new fills that land every two or three ops
+      SC_FILL_STREAM: begin
+        num_reqs  = 600;
+        pct_disp  = 100;
+        pct_stall = 0;
+        pct_hold  = 0;
+        pct_noway = 0;
+        pct_snoop = 0;
+        pct_nr    = 0;
+        pct_ret   = 100;
       end
       default: ;
     endcase
@@ -518,7 +532,7 @@ module fau_sched_tb;
     automatic int seeds[3] = '{1, 7, 42};
     automatic
     scenario_e
-    scs[6] = '{SC_MIXED, SC_HOT, SC_SNOOP, SC_PASSTHRU, SC_RESET, SC_DEEP_SNOOP};
+    scs[7] = '{SC_MIXED, SC_HOT, SC_SNOOP, SC_PASSTHRU, SC_RESET, SC_DEEP_SNOOP, SC_FILL_STREAM};
     errors = 0;
     drive_idle();
     foreach (scs[s]) begin

@@ -22,6 +22,9 @@ task automatic step();
   // requests held behind the reserved entry, seen inside the dut
   if (u_dut.req_valid && u_dut.req_match[RESERVED]) cov[CV_RESERVED_WAIT]++;
   if (u_dut.u_issue.recheck_force && sched_sync_recheck_ready) cov[CV_RECHECK_FORCE]++;
+  if (u_dut.commit && (u_dut.newfill != '0) && u_dut.eligible[0] && !u_dut.newfill[0]) begin
+    cov[CV_FILL_STREAM]++;
+  end
 
   // dispatch
   if (ingress_sched_disp_valid && sched_ingress_disp_ready) begin
@@ -191,13 +194,13 @@ task automatic step();
     end
     way_fill[set][w] = 1'b1;
     way_fill_line[set][w] = sched_agent_readown.line;
-    f.due = cycle + $urandom_range(40, 5);
+    f.due = cycle + ((scenario == SC_FILL_STREAM) ? 5 : $urandom_range(40, 5));
     f.ro = sched_agent_readown;
     fills.push_back(f);
     if (refill_wait[sched_agent_readown.lte]) cov[CV_REFILL]++;
     refill_wait[sched_agent_readown.lte] = 1'b0;
   end
-  agent_sched_readown_ready <= chance(80);
+  agent_sched_readown_ready <= (scenario == SC_FILL_STREAM) || chance(80);
   store_sched_filled_valid  <= 1'b0;
   foreach (fills[i]) begin
     set = int'(fau_set_of(fills[i].ro.line));
@@ -353,7 +356,8 @@ task automatic step();
 
   // rechecks of resident locations
   if (sync_sched_recheck_valid && sched_sync_recheck_ready) sync_sched_recheck_valid <= 1'b0;
-  if (!sync_sched_recheck_valid && (scenario != SC_HOT) && chance(2)) begin
+  if (!sync_sched_recheck_valid && (scenario != SC_HOT) && (scenario != SC_FILL_STREAM)
+      && chance(2)) begin
     fau_issue_t rc;
     rc = '0;
     rc.recheck = 1'b1;
@@ -364,7 +368,7 @@ task automatic step();
     sync_sched_recheck_valid <= 1'b1;
     sync_sched_recheck <= rc;
   end
-  sync_sched_throttle <= (scenario != SC_HOT) && chance(3);
+  sync_sched_throttle <= (scenario != SC_HOT) && (scenario != SC_FILL_STREAM) && chance(3);
 
   // new dispatch
   if (!ingress_sched_disp_valid || (ingress_sched_disp_valid && sched_ingress_disp_ready)) begin
@@ -378,6 +382,9 @@ task automatic step();
       fau_disp_t d;
       // requests cluster on the previous line and on a line being snooped
       if (scenario == SC_HOT) idx = 0;
+      else if (scenario == SC_FILL_STREAM) begin
+        idx = (dispatched < 24) ? 0 : 1 + ((dispatched - 24) / 3) % (NUM_LINES_TB - 1);
+      end
       else if (snoop_pending && chance(25)) idx = snoop_idx;
       else if (chance(30)) idx = last_line;
       else idx = $urandom_range(hot_lines - 1);
