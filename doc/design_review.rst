@@ -6,8 +6,8 @@ through it. Each finding below has the case that fails without its fix, the
 fix now in the design and the test or run that covers it. Findings DR-1 to
 DR-12 come from the review of the plan, SR-1 to SR-6 from a second review,
 HOME-1 and PIPE-1 to PIPE-4 from the protocol models (see Protocol
-models), and REV-1 to REV-8 from a review of the RTL and its measured
-results. Top-level tests are those of ``dv/tests/cases/top.list``, and
+models), REV-1 to REV-8 from a review of the RTL and its measured
+results, and FV-1 and FV-2 from the SymbiYosys proofs of the scheduler. Top-level tests are those of ``dv/tests/cases/top.list``, and
 ``make model`` runs both protocol models.
 
 .. list-table::
@@ -284,3 +284,30 @@ results. Top-level tests are those of ``dv/tests/cases/top.list``, and
      - Fill beats are written into the banks as they arrive, two victim reads
        overlap, and the write-back buffer holds four lines (three gave 0.443).
      - perf_random_lines
+   * - FV-1
+     - major
+     - Line A is ready with ops queued while new fills land every other
+       cycle on lines that hold two ops each. Each new fill goes first and
+       then continues as a burst, so the round robin never gets a turn and
+       A waits for as long as the fills keep coming.
+     - A new fill goes first at most every other issue and opens no burst,
+       and a burst is closed at reset. At most 16 ops issue between two
+       round-robin picks, and at most six round-robin picks (62 in the
+       shipped build) go to other lines while A stays eligible.
+     - dv/unit/sched (fill stream scenario, issue bound assertions of the
+       scheduler checker), fau_sched_progress proof
+   * - FV-2
+     - critical
+     - A snoop claims the entry of PASSTHRU line A during its release and
+       its lookup misses. If the release completes, or a request for A is
+       appended to the gone entry, in the cycle the miss is answered, the
+       entry's state change is dropped. The entry stays in RELEASE for ever,
+       or stays gone with a request queued that is issued only when another
+       request for A arrives.
+     - The end of a snoop that missed leaves an ordinary entry's state to
+       the other events of that cycle.
+     - fau_sched_order and fau_sched_state proofs (both cases),
+       dv/unit/sched (snoop during release scenario and the queued-request
+       assertions of the scheduler checker, appended request only, because
+       the testbench's store ends a release three cycles before a snoop
+       lookup can miss)

@@ -444,10 +444,13 @@ module fau_sched_table
         end else if (snoop_stop_valid && (snoop_stop_lte == LTE_W'(e))) begin
           state_q[e]     <= S_SNOOPED;
           fold_need_q[e] <= 1'b0;
-        end else if (snoop_end_valid && (snoop_end_lte == LTE_W'(e))) begin
+        end else if (snoop_end_valid && (snoop_end_lte == LTE_W'(e))
+                     && ((e == RESERVED) || snoop_end_hit)) begin
+          // A miss leaves an ordinary entry as it was, so a release done or an
+          // append to a gone line in the same cycle still takes effect.
           if (e == RESERVED) begin
             state_q[e] <= S_FREE;
-          end else if (snoop_end_hit) begin
+          end else begin
             state_q[e]       <= (queued_q[e] || app_vec[e]) ? S_FILL : S_GONE;
             readown_req_q[e] <= queued_q[e] || app_vec[e];
           end

@@ -94,7 +94,8 @@ module fau_sched_chk
     input logic     [        2:0]              snoop_state,
     input logic     [  LTE_W-1:0]              snoop_target,
     input logic     [ENTRY_W-1:0]              merge_entry,
-    input logic                                rr_used
+    input logic                                rr_used,
+    input logic     [NUM_LTE-1:0]              lte_queued
 );
 
   localparam int unsigned RESERVED = NUM_LTE - 1;
@@ -102,7 +103,12 @@ module fau_sched_chk
 
   // state encodings of fau_sched_table and fau_sched_snoop
   localparam logic [3:0] S_READY = 4'd4;
+  localparam logic [3:0] S_LOOKUP = 4'd1;
+  localparam logic [3:0] S_WAIT_WAY = 4'd2;
+  localparam logic [3:0] S_FILL = 4'd3;
   localparam logic [3:0] S_SNOOPED = 4'd5;
+  localparam logic [3:0] S_GONE = 4'd7;
+  localparam logic [3:0] S_RETIRE = 4'd8;
   localparam logic [2:0] SN_DRAIN = 3'd5;
 
   logic [NUM_LTE-1:0][3:0] state_events;
@@ -289,6 +295,15 @@ module fau_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) merge_valid |-> merge_in_order);
   assert property (@(posedge clk) disable iff (!rst_n) retire |-> retire_clean);
 
+  // an entry waiting for its line holds requests, and a gone or retiring one none
+  for (genvar e = 0; e < NUM_LTE - 1; e++) begin : g_queue
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (lte_state[e] == S_LOOKUP) || (lte_state[e] == S_WAIT_WAY) || (lte_state[e] == S_FILL)
+      |-> lte_queued[e]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (lte_state[e] == S_GONE) || (lte_state[e] == S_RETIRE) |-> !lte_queued[e]);
+  end
+
   // ops in flight keep their line ready, or snooped while it drains
   always_comb begin
     ops[0] = '{
@@ -449,5 +464,6 @@ bind fau_sched fau_sched_chk #(
     .snoop_state(u_snoop.state_q),
     .snoop_target(u_snoop.target_q),
     .merge_entry(merge_entry),
-    .rr_used(u_issue.rr_used)
+    .rr_used(u_issue.rr_used),
+    .lte_queued(u_table.queued_q)
 );

@@ -26,6 +26,7 @@ module fau_sched_tb;
     CV_RECHECK_FORCE,
     CV_DEEP_SNOOP,
     CV_FILL_STREAM,
+    CV_SNOOP_GONE,
     NUM_CV
   } cover_e;
 
@@ -36,7 +37,8 @@ module fau_sched_tb;
     SC_PASSTHRU,
     SC_RESET,
     SC_DEEP_SNOOP,
-    SC_FILL_STREAM
+    SC_FILL_STREAM,
+    SC_SNOOP_RELEASE
   } scenario_e;
 
   logic clk;
@@ -207,6 +209,7 @@ module fau_sched_tb;
 
   function automatic fau_mode_e region_mode(int region);
     if (scenario == SC_PASSTHRU) return (region % 2 == 1) ? MODE_PASSTHRU : MODE_OWNED;
+    if (scenario == SC_SNOOP_RELEASE) return MODE_PASSTHRU;
     return (region == 3) ? MODE_PASSTHRU : MODE_OWNED;
   endfunction
 
@@ -402,7 +405,8 @@ module fau_sched_tb;
     if (sc == SC_HOT) return 1'b0;
     if (sc == SC_DEEP_SNOOP) return (cv == CV_DEEP_SNOOP);
     if (sc == SC_FILL_STREAM) return (cv == CV_FILL_STREAM);
-    if ((cv == CV_DEEP_SNOOP) || (cv == CV_FILL_STREAM)) return 1'b0;
+    if (sc == SC_SNOOP_RELEASE) return (cv == CV_SNOOP_GONE);
+    if ((cv == CV_DEEP_SNOOP) || (cv == CV_FILL_STREAM) || (cv == CV_SNOOP_GONE)) return 1'b0;
     // few lines compete in the snoop scenario, so rechecks rarely wait long
     return !((sc == SC_SNOOP) && (cv == CV_RECHECK_FORCE));
   endfunction
@@ -463,6 +467,16 @@ module fau_sched_tb;
         pct_snoop = 0;
         pct_nr    = 0;
         pct_ret   = 100;
+      end
+      // snoops of one passthru line that keeps being released and requested again
+      SC_SNOOP_RELEASE: begin
+        pct_disp  = 30;
+        pct_stall = 0;
+        pct_hold  = 0;
+        pct_noway = 0;
+        pct_snoop = 40;
+        pct_nr    = 0;
+        hot_lines = 1;
       end
       default: ;
     endcase
@@ -532,7 +546,16 @@ module fau_sched_tb;
     automatic int seeds[3] = '{1, 7, 42};
     automatic
     scenario_e
-    scs[7] = '{SC_MIXED, SC_HOT, SC_SNOOP, SC_PASSTHRU, SC_RESET, SC_DEEP_SNOOP, SC_FILL_STREAM};
+    scs[8] = '{
+        SC_MIXED,
+        SC_HOT,
+        SC_SNOOP,
+        SC_PASSTHRU,
+        SC_RESET,
+        SC_DEEP_SNOOP,
+        SC_FILL_STREAM,
+        SC_SNOOP_RELEASE
+    };
     errors = 0;
     drive_idle();
     foreach (scs[s]) begin

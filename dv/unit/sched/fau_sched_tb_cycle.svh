@@ -22,6 +22,12 @@ task automatic step();
   // requests held behind the reserved entry, seen inside the dut
   if (u_dut.req_valid && u_dut.req_match[RESERVED]) cov[CV_RESERVED_WAIT]++;
   if (u_dut.u_issue.recheck_force && sched_sync_recheck_ready) cov[CV_RECHECK_FORCE]++;
+  if (u_dut.snoop_end_valid && !u_dut.snoop_end_hit && (u_dut.snoop_end_lte != LTE_W'(RESERVED))
+      && (u_dut.u_table.app_vec[u_dut.snoop_end_lte]
+          || (store_sched_release_done_valid
+              && (store_sched_release_done_lte == u_dut.snoop_end_lte)))) begin
+    cov[CV_SNOOP_GONE]++;
+  end
   if (u_dut.commit && (u_dut.newfill != '0) && u_dut.eligible[0] && !u_dut.newfill[0]) begin
     cov[CV_FILL_STREAM]++;
   end
