@@ -95,7 +95,10 @@ module fau_sched_chk
     input logic     [  LTE_W-1:0]              snoop_target,
     input logic     [ENTRY_W-1:0]              merge_entry,
     input logic                                rr_used,
-    input logic     [NUM_LTE-1:0]              lte_queued
+    input logic     [NUM_LTE-1:0]              lte_queued,
+    input logic                                throttle,
+    input logic                                recheck_take,
+    input logic                                recheck_force
 );
 
   localparam int unsigned RESERVED = NUM_LTE - 1;
@@ -346,6 +349,11 @@ module fau_sched_chk
     end
   end
 
+  // an eligible line issues whenever the alu, a slot and the synchronization
+  // unit allow, except for a forced recheck
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (eligible != '0) && !throttle && (issue_slots != '0) && !(sched_alu_issue_valid && alu_sched_stall)
+    |-> commit || (recheck_take && recheck_force));
   assert property (@(posedge clk) disable iff (!rst_n) other_picks_q <= PICKS_W'(ISSUE_BURST));
   for (genvar e = 0; e < NUM_LTE; e++) begin : g_progress
     assert property (@(posedge clk) disable iff (!rst_n) rr_others_q[e] <= LTE_W'(NUM_LTE - 2));
@@ -465,5 +473,8 @@ bind fau_sched fau_sched_chk #(
     .snoop_target(u_snoop.target_q),
     .merge_entry(merge_entry),
     .rr_used(u_issue.rr_used),
-    .lte_queued(u_table.queued_q)
+    .lte_queued(u_table.queued_q),
+    .throttle(sync_sched_throttle),
+    .recheck_take(sched_sync_recheck_ready),
+    .recheck_force(u_issue.recheck_force)
 );
