@@ -1,0 +1,194 @@
+module fau_sched_progress
+  import fau_pkg::*;
+(
+    input logic                     clk,
+    input logic     [    LTE_W-1:0] track_lte,
+    input logic     [  NUM_LTE-1:0] eligible,
+    input logic     [  NUM_LTE-1:0] fill,
+    input logic     [NUM_BANKS-1:0] bank_hold,
+    input logic                     stall,
+    input logic                     alu_slot_ret,
+    input logic                     egress_slot_ret,
+    input logic                     throttle,
+    input logic                     recheck_valid,
+    input fau_loc_t                 recheck_loc,
+    input logic                     snoop_block_valid,
+    input fau_loc_t                 snoop_block_loc
+);
+
+  localparam int unsigned RESERVED = NUM_LTE - 1;
+  localparam int unsigned SLOT_W = $clog2(ALU_RSP_SLOTS + 1);
+  localparam int unsigned COUNT_W = $clog2(ISSUE_BURST + 2);
+
+  logic                                   rst_n = 1'b0;
+  logic       [  LTE_W-1:0]               track_q = '0;
+  logic       [NUM_LTE-1:0]               ack_need_q = '0;
+  logic       [ SLOT_W-1:0]               out_q = '0;
+  logic                                   recheck_wait_q = 1'b0;
+  fau_issue_t                             recheck_q = '0;
+  logic       [COUNT_W-1:0]               other_picks_q = '0;
+  logic       [  LTE_W-1:0]               rr_others_q = '0;
+  logic                                   rr_commit;
+
+  logic       [NUM_LTE-1:0]               newfill;
+  logic       [NUM_LTE-1:0][ ENTRY_W-1:0] head_entry;
+  logic       [NUM_LTE-1:0][         5:0] head_offset;
+  fau_size_e  [NUM_LTE-1:0]               head_size;
+  logic       [NUM_LTE-1:0][REGION_W-1:0] head_region;
+  fau_loc_t   [NUM_LTE-1:0]               lte_loc;
+  logic                                   commit;
+  logic       [  LTE_W-1:0]               commit_lte;
+  logic                                   sync_sched_recheck_valid;
+  fau_issue_t                             sync_sched_recheck;
+  fau_issue_t                             recheck_new;
+  logic                                   sched_sync_recheck_ready;
+  logic                                   sched_alu_issue_valid;
+  fau_issue_t                             sched_alu_issue;
+  logic                                   alu_sched_stall;
+  logic                                   alu_sched_slot_ret;
+  logic                                   egress_sched_slot_ret;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                   sched_ingress_rd_valid;
+  logic       [ENTRY_W-1:0]               sched_ingress_rd_entry;
+  logic                                   sched_ingress_free_valid;
+  logic       [ENTRY_W-1:0]               sched_ingress_free_entry;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  // the line table: the reserved entry is never eligible, and a line is a new
+  // fill from its install until its first op issues
+  always_comb begin
+    assume (!eligible[RESERVED]);
+    if (!rst_n) assume (eligible == '0);
+  end
+
+  assign newfill = eligible & ack_need_q;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < NUM_LTE; e++) begin
+      if (commit && (commit_lte == LTE_W'(e))) ack_need_q[e] <= 1'b0;
+      else if (fill[e] && !eligible[e]) ack_need_q[e] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < NUM_LTE; e++) begin
+      head_entry[e]  = ENTRY_W'(e);
+      head_offset[e] = '0;
+      head_size[e]   = SZ_D;
+      head_region[e] = '0;
+      lte_loc[e]     = '0;
+    end
+  end
+
+  // alu and egress: a stall needs an op in stage R, and every slot taken comes back once
+  assign alu_sched_stall = stall && rst_n;
+  assign alu_sched_slot_ret = alu_slot_ret && (out_q != '0);
+  assign egress_sched_slot_ret = egress_slot_ret && (out_q > SLOT_W'(alu_sched_slot_ret));
+
+  always_ff @(posedge clk) begin
+    out_q <= out_q + SLOT_W'(commit) - SLOT_W'(alu_sched_slot_ret) - SLOT_W'(egress_sched_slot_ret);
+  end
+
+  // synchronization unit: a recheck stays offered until taken
+  always_comb begin
+    recheck_new         = '0;
+    recheck_new.recheck = 1'b1;
+    recheck_new.loc     = recheck_loc;
+  end
+
+  assign sync_sched_recheck_valid = rst_n && (recheck_wait_q || recheck_valid);
+  assign sync_sched_recheck = recheck_wait_q ? recheck_q : recheck_new;
+
+  always_ff @(posedge clk) begin
+    recheck_wait_q <= sync_sched_recheck_valid && !sched_sync_recheck_ready;
+    recheck_q      <= sync_sched_recheck;
+  end
+
+  fau_sched_issue u_issue (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .eligible                (eligible),
+      .newfill                 (newfill),
+      .head_entry              (head_entry),
+      .head_offset             (head_offset),
+      .head_size               (head_size),
+      .head_region             (head_region),
+      .lte_loc                 (lte_loc),
+      .commit                  (commit),
+      .commit_lte              (commit_lte),
+      .store_sched_bank_hold   (bank_hold),
+      .alu_sched_stall         (alu_sched_stall),
+      .alu_sched_slot_ret      (alu_sched_slot_ret),
+      .egress_sched_slot_ret   (egress_sched_slot_ret),
+      .sync_sched_throttle     (throttle),
+      .sync_sched_recheck_valid(sync_sched_recheck_valid),
+      .sync_sched_recheck      (sync_sched_recheck),
+      .sched_sync_recheck_ready(sched_sync_recheck_ready),
+      .snoop_block_valid       (snoop_block_valid),
+      .snoop_block_loc         (snoop_block_loc),
+      .sched_alu_issue_valid   (sched_alu_issue_valid),
+      .sched_alu_issue         (sched_alu_issue),
+      .sched_ingress_rd_valid  (sched_ingress_rd_valid),
+      .sched_ingress_rd_entry  (sched_ingress_rd_entry),
+      .sched_ingress_free_valid(sched_ingress_free_valid),
+      .sched_ingress_free_entry(sched_ingress_free_entry)
+  );
+
+  // Between two round-robin picks at most ISSUE_BURST ops issue, and while
+  // the tracked line stays eligible at most NUM_LTE - 2 round-robin picks go
+  // to other lines. So the tracked line issues within
+  // ISSUE_BURST + (NUM_LTE - 2) * (ISSUE_BURST + 1) ops of other lines.
+  always_comb begin
+    assume (track_lte != LTE_W'(RESERVED));
+    if (rst_n) assume (track_lte == track_q);
+  end
+
+  assign rr_commit = commit && u_issue.rr_used;
+
+  // round-robin picks that can still come before the tracked line
+  function automatic int ahead(logic [NUM_LTE-1:0] mask, logic [LTE_W-1:0] line);
+    ahead = 0;
+    for (int e = 0; e < NUM_LTE - 1; e++) begin
+      if (mask[line] ? (mask[e] && (e < int'(line))) : (mask[e] || (e < int'(line)))) begin
+        ahead++;
+      end
+    end
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) track_q <= track_lte;
+    if (rr_commit) other_picks_q <= '0;
+    else if (commit && (other_picks_q <= COUNT_W'(ISSUE_BURST))) begin
+      other_picks_q <= other_picks_q + 1'b1;
+    end
+    if (!eligible[track_q] || (commit && (commit_lte == track_q))) rr_others_q <= '0;
+    else if (rr_commit && (rr_others_q < LTE_W'(NUM_LTE - 1))) rr_others_q <= rr_others_q + 1'b1;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (other_picks_q <= COUNT_W'(ISSUE_BURST));
+      assert (rr_others_q <= LTE_W'(NUM_LTE - 2));
+
+      // induction strengthening: a burst counts from its round-robin pick, a
+      // new fill closes the burst, and the round-robin mask is a block of
+      // upper bits
+      assert ((u_issue.burst_count_q != 0) && (u_issue.burst_count_q <= ISSUE_BURST));
+      if (u_issue.newfill_last_q)
+        assert (u_issue.burst_count_q == ISSUE_BURST);
+        else assert ((other_picks_q == '0) || (other_picks_q < u_issue.burst_count_q));
+      assert ((u_issue.u_line_arb.mask_q == '0)
+              || ((u_issue.u_line_arb.mask_q | (u_issue.u_line_arb.mask_q - 1'b1)) == '1));
+      assert (int'(rr_others_q) + ahead(u_issue.u_line_arb.mask_q, track_q) <= NUM_LTE - 2);
+      // an eligible line issues in every cycle that the alu, a slot and the
+      // synchronization unit allow, except for a forced recheck
+      if ((eligible != '0) && !throttle && (u_issue.slots_q != '0)
+          && (!sched_alu_issue_valid || !alu_sched_stall)) begin
+        assert (commit || (sched_sync_recheck_ready && u_issue.recheck_force));
+      end
+    end
+  end
+
+endmodule
