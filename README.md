@@ -76,9 +76,9 @@ make lint elab mutants coverage test
 | figure | target | measured | make target |
 |--------|--------|----------|-------------|
 | hot counter, 64 requesters, ops per cycle | at least 0.95 | 1.000 | `make test` (perf_hot_counter) |
-| random lines, 60-cycle fill, ops per cycle | at least 0.45 | 0.482 | `make test` (perf_random_lines) |
+| random lines, 60-cycle fill, ops per cycle | at least 0.45 | 0.481 | `make test` (perf_random_lines) |
 | random lines, 96-cycle fill, ops per cycle | at least 0.45 | 0.480 | `make test` (perf_random_lines) |
-| snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 19, 20 with background traffic | `make test` (perf_snoop_latency) |
+| snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 19, 21 with background traffic | `make test` (perf_snoop_latency) |
 | setup slack before placement, slow corner, 2.5 ns clock | at least 0 | +219.5 ps (438,531 cells, 29 macros) | `make synth` |
 | hold slack before placement, fast paths from inputs | at least 0 | -2.0 ps, left to placement's hold repair | `make synth` |
 | RTL line coverage | at least 90% | 99.1% (456 of 460) | `make coverage` |
