@@ -1,11 +1,3 @@
-// The invariants are proven by the proof that checks them, and another proof
-// may take them as assumptions.
-`ifdef FAU_FV_ASSUME_INVARIANTS
-`define FAU_FV_INVARIANT assume
-`else
-`define FAU_FV_INVARIANT assert
-`endif
-
 module fau_sched_env
   import fau_pkg::*;
   import fau_sched_fv_pkg::*;
@@ -351,106 +343,105 @@ module fau_sched_env
   // reachable state and strengthen the induction of each proof.
   always_comb begin
     if (!rst_n) begin
-      `FAU_FV_INVARIANT(
+      assert (
           (held_q == '0) && !disp_wait_q && !snoop_wait_q && !snoop_open_q
               && (lookup_valid_q == '0) && !snoop_read_q && (release_open_q == '0)
               && !fold_open_q && (readown_open_q == '0) && (granted_q == '0)
               && (ack_window_q == '0) && (ack_open_q == '0) && !filled_q && (occ_q == '0)
               && (owed_q == '0) && !recheck_wait_q);
     end else begin
-      `FAU_FV_INVARIANT(!queued[RESERVED]);
-      `FAU_FV_INVARIANT(
+      assert (!queued[RESERVED]);
+      assert (
           (state[RESERVED] == S_FREE) || (state[RESERVED] == S_LOOKUP)
               || (state[RESERVED] == S_SNOOPED));
-      for (int e = 0; e < NUM_LTE; e++) `FAU_FV_INVARIANT(state[e] <= S_RETIRE);
+      for (int e = 0; e < NUM_LTE; e++) assert (state[e] <= S_RETIRE);
 
       // the store and the home answer only what the entry asked for
       for (int e = 0; e < NUM_LTE; e++) begin
-        if (release_open_q[e]) `FAU_FV_INVARIANT((state[e] == S_RELEASE) && (e != RESERVED));
+        if (release_open_q[e]) assert ((state[e] == S_RELEASE) && (e != RESERVED));
         if (state[e] == S_RELEASE) begin
-          `FAU_FV_INVARIANT(
+          assert (
               release_open_q[e] || (sched_store_release_valid
                                         && (sched_store_release.lte == LTE_W'(e))));
         end
-        if (readown_open_q[e]) `FAU_FV_INVARIANT((state[e] == S_FILL) && (e != RESERVED));
-        if (granted_q[e]) `FAU_FV_INVARIANT(readown_open_q[e]);
+        if (readown_open_q[e]) assert ((state[e] == S_FILL) && (e != RESERVED));
+        if (granted_q[e]) assert (readown_open_q[e]);
         if (u_dut.u_table.readown_req_q[e]) begin
-          `FAU_FV_INVARIANT(
+          assert (
               (state[e] == S_FILL) && !readown_open_q[e]
                   && !(sched_agent_readown_valid
                        && (sched_agent_readown.lte == LTE_W'(e))));
         end
       end
-      if (snoop_read_q) `FAU_FV_INVARIANT(snoop_state == SN_DATA);
+      if (snoop_read_q) assert (snoop_state == SN_DATA);
       if (disp_wait_q) begin
-        `FAU_FV_INVARIANT(!held_q[disp_q.entry]);
-        `FAU_FV_INVARIANT(disp_q.line == LINE_W'(fv_line_t'(disp_q.line)));
+        assert (!held_q[disp_q.entry]);
+        assert (disp_q.line == LINE_W'(fv_line_t'(disp_q.line)));
       end
       if (snoop_state != SN_IDLE) begin
-        `FAU_FV_INVARIANT(u_dut.snoop_line == LINE_W'(fv_line_t'(u_dut.snoop_line)));
+        assert (u_dut.snoop_line == LINE_W'(fv_line_t'(u_dut.snoop_line)));
       end
       if (snoop_wait_q || snoop_open_q) begin
-        `FAU_FV_INVARIANT(snoop_line_q == LINE_W'(fv_line_t'(snoop_line_q)));
+        assert (snoop_line_q == LINE_W'(fv_line_t'(snoop_line_q)));
       end
       if (sched_store_release_valid) begin
-        `FAU_FV_INVARIANT(
+        assert (
             (state[sched_store_release.lte] == S_RELEASE)
                 && !release_open_q[sched_store_release.lte]);
       end
       if (sched_agent_readown_valid) begin
-        `FAU_FV_INVARIANT(
+        assert (
             (state[sched_agent_readown.lte] == S_FILL)
                 && !readown_open_q[sched_agent_readown.lte]
                 && (sched_agent_readown.lte != LTE_W'(RESERVED)));
       end
 
       // the reserved entry lives from the snoop's claim to its end
-      `FAU_FV_INVARIANT(snoop_state <= SN_DATA);
+      assert (snoop_state <= SN_DATA);
       if ((snoop_state == SN_IDLE) || (snoop_state == SN_ACT))
-        `FAU_FV_INVARIANT(state[RESERVED] == S_FREE);
-      else `FAU_FV_INVARIANT((state[snoop_target] != S_FREE) && (state[snoop_target] != S_RETIRE));
+        assert (state[RESERVED] == S_FREE);
+        else assert ((state[snoop_target] != S_FREE) && (state[snoop_target] != S_RETIRE));
       if (state[RESERVED] == S_LOOKUP) begin
-        `FAU_FV_INVARIANT(
+        assert (
             (snoop_target == LTE_W'(RESERVED))
                 && ((snoop_state == SN_LOOK) || (snoop_state == SN_RES) || (snoop_state == SN_STOP)));
       end
       for (int e = 0; e < NUM_LTE; e++) begin
         if (state[e] == S_SNOOPED) begin
-          `FAU_FV_INVARIANT(
+          assert (
               (snoop_target == LTE_W'(e)) && ((snoop_state == SN_DRAIN) || (snoop_state == SN_DATA)));
         end
       end
       if ((snoop_state == SN_DRAIN) || (snoop_state == SN_DATA)) begin
-        `FAU_FV_INVARIANT(state[snoop_target] == S_SNOOPED);
+        assert (state[snoop_target] == S_SNOOPED);
       end
-      `FAU_FV_INVARIANT(snoop_lookups() == ((snoop_state == SN_RES) ? 1 : 0));
+      assert (snoop_lookups() == ((snoop_state == SN_RES) ? 1 : 0));
       for (int s = 0; s < 3; s++) begin
         if (lookup_valid_q[s] && (lookup_kind_q[s] == LK_SNOOP)) begin
-          `FAU_FV_INVARIANT((snoop_state == SN_RES) && (lookup_lte_q[s] == snoop_target));
+          assert ((snoop_state == SN_RES) && (lookup_lte_q[s] == snoop_target));
         end
       end
       // held match vectors follow the table
-      if (u_dut.req_valid) `FAU_FV_INVARIANT(u_dut.req.line == LINE_W'(fv_line_t'(u_dut.req.line)));
+      if (u_dut.req_valid) assert (u_dut.req.line == LINE_W'(fv_line_t'(u_dut.req.line)));
       for (int e = 0; e < NUM_LTE; e++) begin
         if (u_dut.req_valid) begin
-          `FAU_FV_INVARIANT(
-              u_dut.req_match[e] == ((state[e] != S_FREE) && (lte_line[e] == u_dut.req.line)));
+          assert (u_dut.req_match[e] == ((state[e] != S_FREE) && (lte_line[e] == u_dut.req.line)));
         end
         if (snoop_state == SN_ACT) begin
-          `FAU_FV_INVARIANT(
+          assert (
               u_dut.snoop_match[e] == ((state[e] != S_FREE) && (lte_line[e] == u_dut.snoop_line)));
         end
       end
 
       for (int e = 0; e < NUM_LTE - 1; e++) begin
         if ((state[e] == S_LOOKUP) || (state[e] == S_WAIT_WAY) || (state[e] == S_FILL)) begin
-          `FAU_FV_INVARIANT(queued[e]);
+          assert (queued[e]);
         end
-        if ((state[e] == S_RETIRE) || (state[e] == S_GONE)) `FAU_FV_INVARIANT(!queued[e]);
+        if ((state[e] == S_RETIRE) || (state[e] == S_GONE)) assert (!queued[e]);
         if (state[e] != S_FREE) begin
-          `FAU_FV_INVARIANT(lte_line[e] == LINE_W'(fv_line_t'(lte_line[e])));
+          assert (lte_line[e] == LINE_W'(fv_line_t'(lte_line[e])));
           for (int f = 0; f < NUM_LTE - 1; f++) begin
-            if ((f != e) && (state[f] != S_FREE)) `FAU_FV_INVARIANT(lte_line[f] != lte_line[e]);
+            if ((f != e) && (state[f] != S_FREE)) assert (lte_line[f] != lte_line[e]);
           end
         end
       end
@@ -458,19 +449,19 @@ module fau_sched_env
       // a lookup of an entry's own is in flight only in LOOKUP, one at a
       // time, and a merge lookup finds its request at the head
       for (int s = 0; s < 3; s++) begin
-        if (lookup_valid_q[s]) `FAU_FV_INVARIANT(lookup_kind_q[s] <= LK_SNOOP);
+        if (lookup_valid_q[s]) assert (lookup_kind_q[s] <= LK_SNOOP);
         if (lookup_valid_q[s] && (lookup_kind_q[s] != LK_SNOOP)) begin
-          `FAU_FV_INVARIANT(state[lookup_lte_q[s]] == S_LOOKUP);
-          `FAU_FV_INVARIANT(lookup_lte_q[s] != LTE_W'(RESERVED));
+          assert (state[lookup_lte_q[s]] == S_LOOKUP);
+          assert (lookup_lte_q[s] != LTE_W'(RESERVED));
           if (lookup_kind_q[s] == LK_MERGE) begin
-            `FAU_FV_INVARIANT(queued[lookup_lte_q[s]]);
+            assert (queued[lookup_lte_q[s]]);
             if ((snoop_state != SN_IDLE) && (snoop_state != SN_ACT)) begin
-              `FAU_FV_INVARIANT(lookup_lte_q[s] != snoop_target);
+              assert (lookup_lte_q[s] != snoop_target);
             end
           end
           for (int t = 0; t < 3; t++) begin
             if ((t != s) && lookup_valid_q[t] && (lookup_kind_q[t] != LK_SNOOP)) begin
-              `FAU_FV_INVARIANT(lookup_lte_q[t] != lookup_lte_q[s]);
+              assert (lookup_lte_q[t] != lookup_lte_q[s]);
             end
           end
         end
