@@ -169,6 +169,7 @@ module fau_sched_progress
 
   always_comb begin
     if (rst_n) begin
+      if (commit) assert (eligible[commit_lte]);
       assert (other_picks_q <= COUNT_W'(ISSUE_BURST));
       assert (rr_others_q <= LTE_W'(NUM_LTE - 2));
 

@@ -213,7 +213,8 @@ module fau_sched_chk
     sched_store_lookup_valid && (sched_store_lookup.kind != LK_SNOOP)
     |-> sched_store_lookup.lte != LTE_W'(RESERVED));
 
-  // issue only from ready lines, which hold a pinned way
+  // issue only from eligible lines, which are ready and hold a pinned way
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> eligible[commit_lte]);
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> lte_ready[commit_lte]);
   for (genvar e = 0; e < NUM_LTE; e++) begin : g_entry
     assert property (@(posedge clk) disable iff (!rst_n) lte_ready[e] |-> lte_pinned[e]);
