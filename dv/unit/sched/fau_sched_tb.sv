@@ -26,6 +26,8 @@ module fau_sched_tb;
     CV_MERGE_QUEUED,
     CV_RECHECK_FORCE,
     CV_DEEP_SNOOP,
+    CV_FILL_STREAM,
+    CV_SNOOP_GONE,
     NUM_CV
   } cover_e;
 
@@ -35,7 +37,9 @@ module fau_sched_tb;
     SC_SNOOP,
     SC_PASSTHRU,
     SC_RESET,
-    SC_DEEP_SNOOP
+    SC_DEEP_SNOOP,
+    SC_FILL_STREAM,
+    SC_SNOOP_RELEASE
   } scenario_e;
 
   logic clk;
@@ -207,6 +211,7 @@ module fau_sched_tb;
 
   function automatic fau_mode_e region_mode(int region);
     if (scenario == SC_PASSTHRU) return (region % 2 == 1) ? MODE_PASSTHRU : MODE_OWNED;
+    if (scenario == SC_SNOOP_RELEASE) return MODE_PASSTHRU;
     return (region == 3) ? MODE_PASSTHRU : MODE_OWNED;
   endfunction
 
@@ -401,7 +406,9 @@ module fau_sched_tb;
   function automatic bit cover_needed(scenario_e sc, cover_e cv);
     if (sc == SC_HOT) return 1'b0;
     if (sc == SC_DEEP_SNOOP) return (cv == CV_DEEP_SNOOP);
-    if (cv == CV_DEEP_SNOOP) return 1'b0;
+    if (sc == SC_FILL_STREAM) return (cv == CV_FILL_STREAM);
+    if (sc == SC_SNOOP_RELEASE) return (cv == CV_SNOOP_GONE);
+    if ((cv == CV_DEEP_SNOOP) || (cv == CV_FILL_STREAM) || (cv == CV_SNOOP_GONE)) return 1'b0;
     // with fewer entries than the force wait, a forced recheck needs a long run of
     // dispatches, so the reduced build checks it once over all scenarios
     if ((cv == CV_RECHECK_FORCE) && (NUM_ENTRIES < RECHECK_FORCE)) return 1'b0;
@@ -454,6 +461,27 @@ module fau_sched_tb;
       end
       SC_PASSTHRU: begin
         hot_lines = 20;
+      end
+      // a waiting line behind new fills that land every two or three ops
+      SC_FILL_STREAM: begin
+        num_reqs  = 600;
+        pct_disp  = 100;
+        pct_stall = 0;
+        pct_hold  = 0;
+        pct_noway = 0;
+        pct_snoop = 0;
+        pct_nr    = 0;
+        pct_ret   = 100;
+      end
+      // snoops of one passthru line that keeps being released and requested again
+      SC_SNOOP_RELEASE: begin
+        pct_disp  = 30;
+        pct_stall = 0;
+        pct_hold  = 0;
+        pct_noway = 0;
+        pct_snoop = 40;
+        pct_nr    = 0;
+        hot_lines = 1;
       end
       default: ;
     endcase
@@ -524,7 +552,16 @@ module fau_sched_tb;
     automatic int seeds[3] = '{1, 7, 42};
     automatic
     scenario_e
-    scs[6] = '{SC_MIXED, SC_HOT, SC_SNOOP, SC_PASSTHRU, SC_RESET, SC_DEEP_SNOOP};
+    scs[8] = '{
+        SC_MIXED,
+        SC_HOT,
+        SC_SNOOP,
+        SC_PASSTHRU,
+        SC_RESET,
+        SC_DEEP_SNOOP,
+        SC_FILL_STREAM,
+        SC_SNOOP_RELEASE
+    };
     errors = 0;
     forced_total = 0;
     drive_idle();
