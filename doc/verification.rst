@@ -516,6 +516,31 @@ a line when it is answered or              smtbmc bitwuzla                      
 released, and a line is in at                                                                   ``a_released_line_gone``)
 most one slot, only while it
 is being filled
+the scheduler issues or        scheduler   bmc, depth 8, smtbmc         fau_sched_order         ``fau_sched_chk``
+merges the oldest pending                  bitwuzla                                             (commit and merge order,
+request of a line, and every                                                                    clean retire, queued
+pending request stays queued                                                                    states)
+on its line's entry
+an op is issued only to a      scheduler   prove, k-induction depth 3,  fau_sched_state         ``fau_sched_chk``
+line in READY, and every op                smtbmc yices                                         (commit to a ready line,
+in stages I to W keeps its                                                                      line of every stage)
+line READY, or SNOOPED while
+the snoop drains it, at the
+same location
+at most 16 picks go between    scheduler   prove, k-induction depth 4,  fau_sched_progress      ``fau_sched_chk``
+two round-robin picks, and at  issue       smtbmc yices                                         (issue bound)
+most NUM_LTE - 2 round-robin
+picks go to other lines while
+a line stays eligible
+a snoop, fill, victim,         store       prove, abc pdr               fau_store_bank_hold     ``fau_store_chk``
+release or fold access is      banks, ALU                                                       (``a_bank_wait_bound``)
+refused at most 7 cycles in a
+row, and an ALU read at most
+4, against ALU traffic
+the ALU writes only a valid,   store       bmc, depth 18, abc bmc3      fau_store_alu_write     ``fau_store_tags_chk``
+pinned, not EVICTING way that              after scorr and dc2                                  (``a_alu_write_owned``)
+holds the line of its op's
+line table entry
 =============================  ==========  ===========================  ======================  ===========================
 
 Each proof covers the units named in the table, and the rules it assumes of
@@ -567,6 +592,35 @@ proofs together with the top-level scoreboard, which checks it in every test.
    the store sends two beats, in order, only after a hit. The latency of the
    scheduler and the store, and so the 24-cycle limit of the whole block, is
    not covered (see ``perf_snoop_latency``).
+``fau_sched_order``
+   Ingress dispatches only entries the scheduler does not hold, the home
+   sends no snoop for a line between its grant and its CompAck and grants no
+   line while a snoop of it is open, one fill is installed at most every other
+   cycle, and lookup results return in order three cycles later. Store lookup
+   results are otherwise free, which allows more than the store does. Depth 8
+   reaches an issue pop, a merge pop and an append in one cycle (first at step
+   6), but not a full line table (about 11 steps) or a refill after a snoop
+   (about 18). An unbounded proof with a ghost copy of every list did not
+   close within 15 minutes.
+``fau_sched_state``
+   The assumptions are those of ``fau_sched_order``. About 40 invariants of
+   the line table environment are proved with the property.
+``fau_sched_progress``
+   Proved on the issue stage with its inputs free. The two proved bounds give,
+   by arithmetic and not as one proved counter, that a waiting line issues
+   within 118 other ops at reduced size (1,070 shipped), for as long as it
+   stays eligible. Bank holds and open snoops can make a line ineligible, and
+   no proof bounds how long.
+``fau_store_bank_hold``
+   Store accesses ranked above the watched one leave its bank alone, so
+   competition among the store's own accesses is not covered.
+``fau_store_alu_write``
+   Lines come from 16 tags in sets 0 and 1, three line table entries and the
+   reserved one are used, flops without reset and the tag RAMs start at zero,
+   the data banks are cut and no recheck is issued. The first ALU write is
+   reachable at step 16, so depth 18 checks only the first writes after a
+   fill, and eviction, release and reuse of a way are not reached. PDR and
+   k-induction on the whole store did not close.
 ``fau_store_gone_tags``
    One line of free choice is watched in the tag unit. The landing buffer
    installs the line only while no valid way of its set holds it, because the
