@@ -13,7 +13,7 @@ TB_FILES   := $(shell cat dv/tb/tb.f)
 VFLAGS     := --timing --assert -Wno-fatal -Irtl -CFLAGS -O1 --timescale 1ns/1ps \
               --x-assign unique --x-initial unique -j $(JOBS)
 
-.PHONY: all lint elab test test-top test-unit model synth mutants clean
+.PHONY: all lint elab test test-top test-unit model synth pnr gates mutants clean
 
 all: lint elab test
 
@@ -109,6 +109,23 @@ synth:
 	rm -rf $(BUILD)/synth && mkdir -p $(BUILD)/synth
 	$(FLOW_MAKE) synth
 	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
+
+# layout runs of the reduced-size build, one module each, one after another
+PNR_RUNS  ?= fau_sched fau_store_out fau_store_partial fau_store_tags fau_store_fill \
+             fau_store_banks fau_sync fau_egress fau_regs fau_ingress fau_alu fau_agent
+PNR_CORES ?= 4
+PNR_MAKE   = TMPDIR=/tmp $(MAKE) -C $(BUILD)/pnr/$$run -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=. NUM_CORES=$(PNR_CORES) \
+             FAU_REDUCED=1 DESIGN_NAME=$$run
+
+pnr:
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
+	for run in $(PNR_RUNS); do \
+	  rm -rf $(BUILD)/pnr/$$run && mkdir -p $(BUILD)/pnr/$$run; \
+	  $(PNR_MAKE) finish; \
+	  $(PNR_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_figures.tcl RUN_LOG_NAME_STEM=figures; \
+	done
+	syn/pnr_report.py $(addprefix $(BUILD)/pnr/,$(PNR_RUNS))
 
 clean:
 	rm -rf $(BUILD)

@@ -31,6 +31,12 @@ export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 
+# repair_timing fixes setup and hold over both corners, so hold is repaired where it is worst (BC).
+# The repair after global routing stays on because it sees the routed parasitics, and the hold
+# margin covers the step from global to detailed routing.
+export HOLD_SLACK_MARGIN      = 10
+export SKIP_INCREMENTAL_REPAIR = 0
+
 # the layout runs take the reduced-size build
 ifeq ($(FAU_REDUCED),1)
 export VERILOG_DEFINES = -DFAU_REDUCED

@@ -1,0 +1,101 @@
+#!/usr/bin/env python3
+import pathlib
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+NUMBER = r"(-?\d+(?:\.\d+)?)"
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text(errors="replace")
+
+
+def figure(text, pattern, where):
+    match = re.search(pattern, text, re.M)
+    if not match:
+        raise ReportError(f"no line matching '{pattern}' in {where}")
+    return match
+
+
+def run_figures(folder):
+    folder = pathlib.Path(folder)
+    design = folder.name
+    reports = folder / "reports" / "asap7" / design / "base"
+    logs = folder / "logs" / "asap7" / design / "base"
+
+    figures_path = reports / "6_figures.rpt"
+    text = read(figures_path)
+    for line in text.splitlines():
+        if not re.fullmatch(r"\w+ " + NUMBER + r"|corner \w+( \w+ " + NUMBER + "){4}", line):
+            raise ReportError(f"unparsed line '{line}' in {figures_path}")
+
+    result = {"run": design}
+    for key in ("cells", "macros", "core_area", "utilization", "unrouted"):
+        result[key] = float(figure(text, rf"^{key} {NUMBER}$", figures_path).group(1))
+    for corner in CORNERS:
+        line = figure(text, rf"^corner {corner} (.*)$", figures_path).group(1)
+        for key in ("setup_ws", "setup_tns", "hold_ws", "hold_tns"):
+            value = figure(line, rf"\b{key} {NUMBER}\b", f"{figures_path} corner {corner}")
+            result[f"{corner}_{key}"] = float(value.group(1))
+
+    # the last count the detailed router gives is the final one
+    route_path = logs / "5_2_route.log"
+    counts = re.findall(r"Number of violations = (\d+)", read(route_path))
+    if not counts:
+        raise ReportError(f"no violation count in {route_path}")
+    if "DRT-0198" not in read(route_path):
+        raise ReportError(f"detailed routing did not complete in {route_path}")
+    result["drc"] = int(counts[-1])
+
+    result["clean"] = (
+        result["drc"] == 0
+        and result["unrouted"] == 0
+        and all(result[f"{c}_{k}"] >= 0 for c in CORNERS for k in ("setup_ws", "hold_ws"))
+    )
+    return result
+
+
+def main(folders):
+    if not folders:
+        print("usage: pnr_report.py RUN_FOLDER...", file=sys.stderr)
+        return 2
+
+    header = ["run", "cells", "macros", "core um2", "util %"]
+    for corner in CORNERS:
+        header += [f"{corner} setup", f"{corner} tns", f"{corner} hold", f"{corner} hold tns"]
+    header += ["drc", "unrouted", "clean"]
+    rows = [header]
+
+    status = 0
+    for folder in folders:
+        try:
+            r = run_figures(folder)
+        except ReportError as error:
+            print(f"{pathlib.Path(folder).name}: {error}", file=sys.stderr)
+            status = 1
+            continue
+        row = [r["run"], f"{r['cells']:.0f}", f"{r['macros']:.0f}", f"{r['core_area']:.0f}",
+               f"{r['utilization']:.1f}"]
+        for corner in CORNERS:
+            row += [f"{r[f'{corner}_{k}']:.1f}" for k in ("setup_ws", "setup_tns", "hold_ws", "hold_tns")]
+        row += [str(r["drc"]), f"{r['unrouted']:.0f}", "yes" if r["clean"] else "no"]
+        rows.append(row)
+        if not r["clean"]:
+            status = 1
+
+    widths = [max(len(row[i]) for row in rows) for i in range(len(header))]
+    for row in rows:
+        print("  ".join(cell.rjust(width) for cell, width in zip(row, widths)))
+    print("slack and tns in ps")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))
