@@ -109,6 +109,7 @@ synth:
 	rm -rf $(BUILD)/synth && mkdir -p $(BUILD)/synth
 	$(FLOW_MAKE) synth
 	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
+	syn/synth_units.py $(BUILD)/synth/reports/asap7/$(or $(DESIGN_NAME),fau_top)/base/synth_stat.txt
 
 # layout runs of the reduced-size build, one module each, one after another
 PNR_RUNS  ?= fau_sched fau_store_out fau_store_partial fau_store_tags fau_store_fill \
@@ -126,6 +127,44 @@ pnr:
 	  $(PNR_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_figures.tcl RUN_LOG_NAME_STEM=figures; \
 	done
 	syn/pnr_report.py $(addprefix $(BUILD)/pnr/,$(PNR_RUNS))
+
+# gate-level runs of the reduced-size netlist: two top-level tests in Verilator and the reset
+# from unknown state in Icarus
+GATES         := $(BUILD)/gates
+GATES_NETLIST := $(GATES)/synth/results/asap7/fau_top/base/1_2_yosys.v
+GATES_MODELS  := $(wildcard dv/gates/fake*.sv)
+GATES_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATES_VFLAGS  := --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -CFLAGS -O1 \
+                 --timescale 1ns/1ps --x-assign unique --x-initial unique -j $(JOBS) -DFAU_REDUCED
+
+$(GATES_NETLIST): $(RTL_FILES) syn/config.mk
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
+	rm -rf $(GATES)/synth && mkdir -p $(GATES)/synth
+	TMPDIR=/tmp $(MAKE) -C $(GATES)/synth -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=. NUM_CORES=$(SYNTH_CORES) FAU_REDUCED=1 synth
+
+$(GATES)/flat.v: $(GATES_NETLIST) dv/gates/flatten.tcl
+	GATES_NETLIST=$(GATES_NETLIST) GATES_FLAT=$@ $(YOSYS) -q -l $(GATES)/flatten.log -c dv/gates/flatten.tcl
+
+$(GATES)/tb/Vfau_tb: $(GATES)/flat.v $(TB_FILES) $(GATES_MODELS)
+	mkdir -p $(GATES)/tb
+	$(VERILATOR) --binary $(GATES_VFLAGS) --top-module fau_tb --Mdir $(GATES)/tb -o Vfau_tb \
+	  rtl/fau_pkg.sv -f dv/tb/tb.f $(GATES)/flat.v $(GATES_MODELS) > $(GATES)/tb/build.log 2>&1 \
+	  || { tail -40 $(GATES)/tb/build.log; exit 1; }
+
+$(GATES)/reset.vvp: $(GATES_NETLIST) dv/gates/fau_gates_reset_tb.sv $(GATES_MODELS)
+	iverilog -g2012 -DFAU_REDUCED -s fau_gates_reset_tb -o $@ rtl/fau_pkg.sv dv/gates/fau_gates_reset_tb.sv \
+	  $(GATES_MODELS) $(GATES_CELLS) $(GATES_NETLIST) > $(GATES)/reset_build.log 2>&1 \
+	  || { tail -40 $(GATES)/reset_build.log; exit 1; }
+
+gates: $(GATES)/tb/Vfau_tb $(GATES)/reset.vvp
+	status=0; \
+	dv/run_tests.sh $(GATES)/tb/Vfau_tb dv/tests/cases/gates.list $(GATES)/tb/logs 3600 || status=1; \
+	vvp -n $(GATES)/reset.vvp > $(GATES)/reset.log 2>&1 || status=1; \
+	grep -E '^(ERROR|TEST)' $(GATES)/reset.log; \
+	grep -qx 'TEST PASSED' $(GATES)/reset.log || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)
