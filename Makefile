@@ -121,12 +121,14 @@ PNR_MAKE   = TMPDIR=/tmp $(MAKE) -C $(BUILD)/pnr/$$run -f $(FLOW_HOME)/Makefile 
 
 pnr:
 	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
+	status=0; \
 	for run in $(PNR_RUNS); do \
 	  rm -rf $(BUILD)/pnr/$$run && mkdir -p $(BUILD)/pnr/$$run; \
-	  $(PNR_MAKE) finish; \
-	  $(PNR_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_figures.tcl RUN_LOG_NAME_STEM=figures; \
-	done
-	syn/pnr_report.py $(addprefix $(BUILD)/pnr/,$(PNR_RUNS))
+	  { $(PNR_MAKE) finish && \
+	    $(PNR_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_figures.tcl RUN_LOG_NAME_STEM=figures; } || status=1; \
+	done; \
+	syn/pnr_report.py $(addprefix $(BUILD)/pnr/,$(PNR_RUNS)) || status=1; \
+	exit $$status
 
 # gate-level runs of the reduced-size netlist: two top-level tests in Verilator and the reset
 # from unknown state in Icarus
