@@ -69,7 +69,9 @@ make lint elab mutants coverage test
 | `mutants`   | the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` |
 | `coverage`  | line and branch coverage of `rtl/` over every test list, at least 90% |
 | `model`     | the two Murphi models (outside CI)                               |
-| `synth`     | OpenROAD flow synthesis for ASAP7 and timing before placement (outside CI) |
+| `synth`     | OpenROAD flow synthesis for ASAP7, timing before placement and cells per unit (outside CI) |
+| `pnr`       | OpenROAD flow layout of the reduced-size build, one run per module, and the figures of every run (outside CI) |
+| `gates`     | the reduced-size netlist in two top-level tests and a reset from unknown state (outside CI) |
 
 ## Results
 
@@ -85,6 +87,46 @@ make lint elab mutants coverage test
 | RTL branch coverage | at least 90% | 99.2% (921 of 928) | `make coverage` |
 | protocol model `fau_home` | no violation | 412,115 states, no error | `make model` |
 | pipeline model `fau_pipe` | no violation | 677,724 states, no error | `make model` |
+
+## Layout runs
+
+The whole block is too large for one layout run. The reduced-size build
+(`FAU_REDUCED=1`) synthesizes to 172,518 cells, the shipped build to 438,531,
+and the flow routes about 30,000 cells an hour here. `make pnr` therefore
+lays out the reduced-size build module by module, one run after another: the
+scheduler, the synchronization unit, ingress, egress, the ALU, the agent and
+the register file as units, and the store as its five submodules, because its
+line-wide paths do not shrink with the table sizes. Every run is below 40,000
+cells. `PNR_RUNS` selects runs. Each run times its ports with the external
+delays of `syn/constraint.sdc`, so paths between units are timed whole only
+before placement (`make synth`). The flow settings are described in
+`doc/physical.rst`.
+
+Cells per unit before placement, reduced-size build, from
+`make synth FAU_REDUCED=1` (macros count as cells). The shipped-size cells are
+from the last `make synth` of the shipped build, unit by unit, before the last
+changes to these units.
+
+| unit | cells | flops | macros | area (um2) | cells, shipped size |
+|------|------:|------:|-------:|-----------:|--------------------:|
+| `fau_ingress` | 10,612 | 1,596 | 9 | 3,535.8 | |
+| `fau_sched` | 14,188 | 1,677 | 0 | 1,816.7 | 100,094 |
+| `fau_alu` | 10,074 | 1,828 | 0 | 1,492.4 | |
+| `fau_store` | 79,502 | 7,690 | 16 | 22,562.9 | 158,434 |
+| `fau_store_tags` (tags and state) | 10,003 | 1,368 | 8 | 3,125.4 | 41,197 |
+| `fau_store_banks` | 7,588 | 51 | 8 | 11,681.0 | 7,715 |
+| `fau_store_fill` | 6,526 | 1,136 | 0 | 918.4 | 6,629 |
+| `fau_store_partial` | 18,031 | 1,681 | 0 | 2,256.7 | 44,308 |
+| `fau_store_out` (outbound path) | 37,354 | 3,454 | 0 | 4,581.3 | 48,685 |
+| `fau_agent` | 4,885 | 1,134 | 2 | 1,196.2 | |
+| `fau_sync` | 18,598 | 3,144 | 2 | 4,257.9 | 85,126 |
+| `fau_egress` | 17,353 | 3,442 | 0 | 2,494.8 | |
+| `fau_regs` | 17,271 | 3,033 | 0 | 2,373.5 | |
+| `fau_top` | 172,518 | 23,555 | 29 | 39,736.0 | 438,531 |
+
+In the reduced-size build the response queue of egress (16 responses in
+flops, 12,509 cells) and the region table of the register file are as large
+as the scheduler, because neither is scaled by `FAU_REDUCED`.
 
 ## Known issues
 
