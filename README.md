@@ -88,6 +88,15 @@ make lint elab mutants coverage test
 | protocol model `fau_home` | no violation | 412,115 states, no error | `make model` |
 | pipeline model `fau_pipe` | no violation | 677,724 states, no error | `make model` |
 
+Layout runs of the reduced-size build, from `make pnr` (slack in ps, after
+detailed routing, with the flow's extracted parasitics). Total negative slack
+is 0 at both corners in every run listed. A run is clean when every net is
+routed, the router reports no violation and no corner has negative slack.
+
+| run | cells | macros | core area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | clean |
+|-----|------:|-------:|----------------:|------------:|---------:|--------:|---------:|--------:|----:|---------:|-------|
+| `fau_sched` | 16,324 | 0 | 4,524 | 44.6% | +317.8 | +67.2 | +1,218.6 | +31.3 | 0 | 0 | yes |
+
 ## Layout runs
 
 The whole block is too large for one layout run. The reduced-size build
