@@ -87,6 +87,8 @@ make lint elab mutants coverage test
 | RTL branch coverage | at least 90% | 99.2% (921 of 928) | `make coverage` |
 | protocol model `fau_home` | no violation | 412,115 states, no error | `make model` |
 | pipeline model `fau_pipe` | no violation | 677,724 states, no error | `make model` |
+| gate-level netlist, reduced size, `directed_amoadd` seed 1 and `rand_amoadd_few_lines` seed 11 | pass | both pass against the reference model | `make gates` |
+| gate-level netlist from unknown state, control outputs after reset | known on every cycle | known on every cycle, `fau_ready` set | `make gates` |
 
 Layout runs of the reduced-size build, from `make pnr` (slack in ps, after
 detailed routing, with the flow's extracted parasitics). Total negative slack
@@ -96,6 +98,7 @@ routed, the router reports no violation and no corner has negative slack.
 | run | cells | macros | core area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | clean |
 |-----|------:|-------:|----------------:|------------:|---------:|--------:|---------:|--------:|----:|---------:|-------|
 | `fau_sched` | 16,324 | 0 | 4,524 | 44.6% | +317.8 | +67.2 | +1,218.6 | +31.3 | 0 | 0 | yes |
+| `fau_store_fill` | 8,964 | 0 | 2,243 | 49.1% | +798.4 | +46.2 | +1,172.4 | +28.1 | 0 | 0 | yes |
 
 ## Layout runs
 
