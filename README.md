@@ -109,7 +109,7 @@ lays out the reduced-size build module by module, one run after another: the
 scheduler, the synchronization unit, ingress, egress, the ALU, the agent and
 the register file as units, and the store as its five submodules, because its
 line-wide paths do not shrink with the table sizes. Every run is below 40,000
-cells. `PNR_RUNS` selects runs. Each run times its ports with the external
+cells before placement. `PNR_RUNS` selects runs. Each run times its ports with the external
 delays of `syn/constraint.sdc`, so paths between units are timed whole only
 before placement (`make synth`). The flow settings are described in
 `doc/physical.rst`.
@@ -147,8 +147,13 @@ as the scheduler, because neither is scaled by `FAU_REDUCED`.
   85,126 (`make synth DESIGN_NAME=<unit>`, before placement, before the last
   changes to these units), mostly wide multiplexers over the 64 line-table
   entries, the 512 store locations and the 256 wait entries. The whole design
-  therefore needs reduced sizes or a unit-by-unit run for `make pnr`, which
-  has not been run.
+  is therefore laid out at reduced size and unit by unit (see Layout runs).
+- `make pnr` lays out each module with 500 ps of external delay on every port.
+  Paths that cross units are timed with wires only after a layout of the whole
+  block, which does not exist.
+- Of the twelve runs of `make pnr`, only `fau_sched` and `fau_store_fill` have
+  been routed (both clean). The others, `fau_store_out` (37,354 cells before
+  placement, the largest) among them, have not been run yet.
 - `make synth` maps the design module by module. Flat synthesis did not
   finish: ABC mapping of the flattened netlist (about 358,000 generic cells)
   ran for 25, 40 and 75 minutes in three attempts without completing.
@@ -156,10 +161,8 @@ as the scheduler, because neither is scaled by `FAU_REDUCED`.
   through the bank hold into the scheduler's issue pick and next-head update
   (2.27 ns of 2.5 ns). Before the scheduler registered its retire and release
   decisions, a path from the ALU stages through the scheduler into the store's
-  lookup and merge decision failed by 687 ps. No placed or routed timing
-  exists yet.
-- The SymbiYosys proofs, the gate-level run from an unknown state and
-  `make pnr` do not exist yet. Coverage has no cover points of the test plan
+  lookup and merge decision failed by 687 ps.
+- The SymbiYosys proofs do not exist yet. Coverage has no cover points of the test plan
   yet, only line and branch figures.
 - The `fau_home` and `fau_pipe` models leave out the synchronization unit, the
   reset of the pipeline, egress credits, pressure on partial slots and real
