@@ -81,7 +81,7 @@ make lint elab mutants coverage test
 | random lines, 60-cycle fill, ops per cycle | at least 0.45 | 0.482 | `make test` (perf_random_lines) |
 | random lines, 96-cycle fill, ops per cycle | at least 0.45 | 0.480 | `make test` (perf_random_lines) |
 | snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 19, 20 with background traffic | `make test` (perf_snoop_latency) |
-| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | +219.5 ps (438,531 cells, 29 macros) | `make synth` |
+| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | +160.1 ps (438,101 cells, 29 macros) | `make synth` |
 | hold slack before placement, fast paths from inputs | at least 0 | -2.0 ps, left to placement's hold repair | `make synth` |
 | RTL line coverage | at least 90% | 99.1% (456 of 460) | `make coverage` |
 | RTL branch coverage | at least 90% | 99.2% (921 of 928) | `make coverage` |
@@ -103,7 +103,7 @@ routed, the router reports no violation and no corner has negative slack.
 ## Layout runs
 
 The whole block is too large for one layout run. The reduced-size build
-(`FAU_REDUCED=1`) synthesizes to 172,518 cells, the shipped build to 438,531,
+(`FAU_REDUCED=1`) synthesizes to 172,518 cells, the shipped build to 438,101,
 and the flow routes about 30,000 cells an hour here. `make pnr` therefore
 lays out the reduced-size build module by module, one run after another: the
 scheduler, the synchronization unit, ingress, egress, the ALU, the agent and
@@ -114,38 +114,35 @@ delays of `syn/constraint.sdc`, so paths between units are timed whole only
 before placement (`make synth`). The flow settings are described in
 `doc/physical.rst`.
 
-Cells per unit before placement, reduced-size build, from
-`make synth FAU_REDUCED=1` (macros count as cells). The shipped-size cells are
-from the last `make synth` of the shipped build, unit by unit, before the last
-changes to these units.
+Cells per unit before placement, from `make synth FAU_REDUCED=1` (reduced
+size) and `make synth` (shipped size). Macros count as cells.
 
-| unit | cells | flops | macros | area (um2) | cells, shipped size |
-|------|------:|------:|-------:|-----------:|--------------------:|
-| `fau_ingress` | 10,612 | 1,596 | 9 | 3,535.8 | |
-| `fau_sched` | 14,188 | 1,677 | 0 | 1,816.7 | 100,094 |
-| `fau_alu` | 10,074 | 1,828 | 0 | 1,492.4 | |
-| `fau_store` | 79,502 | 7,690 | 16 | 22,562.9 | 158,434 |
-| `fau_store_tags` (tags and state) | 10,003 | 1,368 | 8 | 3,125.4 | 41,197 |
-| `fau_store_banks` | 7,588 | 51 | 8 | 11,681.0 | 7,715 |
-| `fau_store_fill` | 6,526 | 1,136 | 0 | 918.4 | 6,629 |
-| `fau_store_partial` | 18,031 | 1,681 | 0 | 2,256.7 | 44,308 |
-| `fau_store_out` (outbound path) | 37,354 | 3,454 | 0 | 4,581.3 | 48,685 |
-| `fau_agent` | 4,885 | 1,134 | 2 | 1,196.2 | |
-| `fau_sync` | 18,598 | 3,144 | 2 | 4,257.9 | 85,126 |
-| `fau_egress` | 17,353 | 3,442 | 0 | 2,494.8 | |
-| `fau_regs` | 17,271 | 3,033 | 0 | 2,373.5 | |
-| `fau_top` | 172,518 | 23,555 | 29 | 39,736.0 | 438,531 |
+| unit | cells, reduced | flops | macros | area (um2) | cells, shipped | flops | area (um2) |
+|------|------:|------:|-------:|-----------:|------:|------:|-----------:|
+| `fau_ingress` | 10,612 | 1,596 | 9 | 3,535.8 | 11,820 | 1,772 | 4,120.4 |
+| `fau_sched` | 14,188 | 1,677 | 0 | 1,816.7 | 104,663 | 10,393 | 12,759.3 |
+| `fau_alu` | 10,074 | 1,828 | 0 | 1,492.4 | 11,085 | 1,875 | 1,589.9 |
+| `fau_store` | 79,502 | 7,690 | 16 | 22,562.9 | 161,843 | 19,043 | 33,208.1 |
+| `fau_store_tags` (tags and state) | 10,003 | 1,368 | 8 | 3,125.4 | 41,628 | 6,425 | 7,479.6 |
+| `fau_store_banks` | 7,588 | 51 | 8 | 11,681.0 | 7,728 | 51 | 11,700.7 |
+| `fau_store_fill` | 6,526 | 1,136 | 0 | 918.4 | 6,624 | 1,142 | 934.1 |
+| `fau_store_partial` | 18,031 | 1,681 | 0 | 2,256.7 | 48,403 | 4,996 | 5,957.2 |
+| `fau_store_out` (outbound path) | 37,354 | 3,454 | 0 | 4,581.3 | 57,460 | 6,429 | 7,136.5 |
+| `fau_agent` | 4,885 | 1,134 | 2 | 1,196.2 | 18,700 | 3,563 | 3,053.6 |
+| `fau_sync` | 18,598 | 3,144 | 2 | 4,257.9 | 94,476 | 10,133 | 14,097.3 |
+| `fau_egress` | 17,353 | 3,442 | 0 | 2,494.8 | 17,438 | 3,442 | 2,497.6 |
+| `fau_regs` | 17,271 | 3,033 | 0 | 2,373.5 | 18,032 | 3,037 | 2,431.6 |
+| `fau_top` | 172,518 | 23,555 | 29 | 39,736.0 | 438,101 | 53,272 | 73,765.4 |
 
-In the reduced-size build the response queue of egress (16 responses in
+In the shipped build the scheduler's line table holds 88,294 of its cells. In the reduced-size build the response queue of egress (16 responses in
 flops, 12,509 cells) and the region table of the register file are as large
 as the scheduler, because neither is scaled by `FAU_REDUCED`.
 
 ## Known issues
 
-- The three largest units are big for their job: the scheduler synthesized
-  alone to 100,094 cells, the store to 158,434 and the synchronization unit to
-  85,126 (`make synth DESIGN_NAME=<unit>`, before placement, before the last
-  changes to these units), mostly wide multiplexers over the 64 line-table
+- The three largest units are big for their job: the scheduler has 104,663
+  cells, the store 161,843 and the synchronization unit 94,476 (`make synth`,
+  before placement), mostly wide multiplexers over the 64 line-table
   entries, the 512 store locations and the 256 wait entries. The whole design
   is therefore laid out at reduced size and unit by unit (see Layout runs).
 - `make pnr` lays out each module with 500 ps of external delay on every port.
@@ -159,7 +156,7 @@ as the scheduler, because neither is scaled by `FAU_REDUCED`.
   ran for 25, 40 and 75 minutes in three attempts without completing.
 - The longest path before placement runs from the store's fold slot register
   through the bank hold into the scheduler's issue pick and next-head update
-  (2.27 ns of 2.5 ns). Before the scheduler registered its retire and release
+  (2.33 ns of 2.5 ns). Before the scheduler registered its retire and release
   decisions, a path from the ALU stages through the scheduler into the store's
   lookup and merge decision failed by 687 ps.
 - The SymbiYosys proofs do not exist yet. Coverage has no cover points of the test plan
