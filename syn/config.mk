@@ -27,6 +27,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION  = 40
+
+# the partial sums bring 3,251 port bits, more than the edge of a 40% core holds
+ifeq ($(DESIGN_NAME),fau_store_partial)
+export CORE_UTILIZATION  = 35
+endif
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*

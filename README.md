@@ -148,9 +148,22 @@ as the scheduler, because neither is scaled by `FAU_REDUCED`.
 - `make pnr` lays out each module with 500 ps of external delay on every port.
   Paths that cross units are timed with wires only after a layout of the whole
   block, which does not exist.
-- Of the twelve runs of `make pnr`, only `fau_sched` and `fau_store_fill` have
-  been routed (both clean). The others, `fau_store_out` (37,354 cells before
-  placement, the largest) among them, have not been run yet.
+- Of the twelve runs of `make pnr`, `fau_sched` and `fau_store_fill` have been
+  routed, both clean. `fau_store_tags` and `fau_store_banks` stopped in clock
+  tree synthesis, where hold repair reached the resizer's buffer limit
+  (RSZ-0060). Tags had 1,275 hold violations (worst -205 ps) and banks 1,122
+  (worst -94 ps), on flops and macro data pins that capture a port with
+  little logic between. The external minimum input delay of 40 ps is
+  measured from the ideal clock edge, while the capturing flops sit behind a
+  clock tree of 100 ps or more. In the block these ports are driven by flops
+  of the same tree, so the violations belong to the cut, not to the design.
+  Referring the port delays of a module run to a virtual clock with the tree's
+  source latency would remove them and has not been tried. `fau_store_partial`
+  stopped in pin placement (3,251 port bits on a 308 um edge), which its own
+  core utilization of 35% in `syn/config.mk` addresses, not yet rerun.
+  `fau_sync`, `fau_store_out` (37,354 cells before placement, the largest),
+  `fau_egress`, `fau_regs`, `fau_ingress`, `fau_alu` and `fau_agent` have not
+  been routed yet.
 - `make synth` maps the design module by module. Flat synthesis did not
   finish: ABC mapping of the flattened netlist (about 358,000 generic cells)
   ran for 25, 40 and 75 minutes in three attempts without completing.
