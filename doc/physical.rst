@@ -56,6 +56,17 @@ A module run budgets 500 ps on each side of every port. Paths that cross
 units are timed whole only in ``make synth`` at the top level, before
 placement.
 
+The minimum external delays are measured from the ideal clock edge at the
+port, while the flops and macros of a module sit behind its clock tree. A port
+that is captured with little logic in between therefore fails hold by about
+the insertion delay of the tree, and hold repair buffers it. In the block the
+same port is driven by a flop of the same tree, so this repair is an artifact
+of the cut. Where a module has more than about a thousand such ports (the
+store's tags and banks), the repair reaches the resizer's buffer limit.
+
+``fau_store_partial`` has more port bits than the edge of a 40% core holds,
+so its run uses a core utilization of 35%.
+
 ===========================  ======================================================
 Setting                      Reason
 ===========================  ======================================================
