@@ -99,6 +99,7 @@ routed, the router reports no violation and no corner has negative slack.
 |-----|------:|-------:|----------------:|------------:|---------:|--------:|---------:|--------:|----:|---------:|-------|
 | `fau_sched` | 16,324 | 0 | 4,524 | 44.6% | +317.8 | +67.2 | +1,218.6 | +31.3 | 0 | 0 | yes |
 | `fau_store_fill` | 8,964 | 0 | 2,243 | 49.1% | +798.4 | +46.2 | +1,172.4 | +28.1 | 0 | 0 | yes |
+| `fau_sync` | 20,335 | 2 | 10,710 | 41.9% | +926.3 | +70.6 | +1,296.5 | +25.9 | 0 | 0 | yes |
 
 ## Layout runs
 
@@ -148,8 +149,8 @@ as the scheduler, because neither is scaled by `FAU_REDUCED`.
 - `make pnr` lays out each module with 500 ps of external delay on every port.
   Paths that cross units are timed with wires only after a layout of the whole
   block, which does not exist.
-- Of the twelve runs of `make pnr`, `fau_sched` and `fau_store_fill` have been
-  routed, both clean. `fau_store_tags` and `fau_store_banks` stopped in clock
+- Of the twelve runs of `make pnr`, `fau_sched`, `fau_store_fill` and
+  `fau_sync` have been routed, all clean. `fau_store_tags` and `fau_store_banks` stopped in clock
   tree synthesis, where hold repair reached the resizer's buffer limit
   (RSZ-0060). Tags had 1,275 hold violations (worst -205 ps) and banks 1,122
   (worst -94 ps), on flops and macro data pins that capture a port with
@@ -161,9 +162,9 @@ as the scheduler, because neither is scaled by `FAU_REDUCED`.
   source latency would remove them and has not been tried. `fau_store_partial`
   stopped in pin placement (3,251 port bits on a 308 um edge), which its own
   core utilization of 35% in `syn/config.mk` addresses, not yet rerun.
-  `fau_sync`, `fau_store_out` (37,354 cells before placement, the largest),
-  `fau_egress`, `fau_regs`, `fau_ingress`, `fau_alu` and `fau_agent` have not
-  been routed yet.
+  `fau_store_out` (37,354 cells before placement, the largest), `fau_egress`,
+  `fau_regs`, `fau_ingress`, `fau_alu` and `fau_agent` have not been routed
+  yet.
 - `make synth` maps the design module by module. Flat synthesis did not
   finish: ABC mapping of the flattened netlist (about 358,000 generic cells)
   ran for 25, 40 and 75 minutes in three attempts without completing.
