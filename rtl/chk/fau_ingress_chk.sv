@@ -3,41 +3,120 @@ module fau_ingress_chk
 #(
     localparam int unsigned CREDIT_W = $clog2(NUM_ENTRIES + 1)
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           ready,
-    input logic                           fau_fab_req_credit,
-    input logic                           a_valid_q,
-    input logic                           a_accept,
-    input logic                           a_drop,
-    input logic         [    ENTRY_W-1:0] alloc_entry,
-    input logic         [NUM_ENTRIES-1:0] free_q,
-    input logic         [   CREDIT_W-1:0] fab_credit_q,
-    input logic                           credit_d_q,
-    input logic         [   CREDIT_W-1:0] owed_q,
-    input logic         [   CREDIT_W-1:0] aq_count_q,
-    input logic                           aq_inflight_q,
-    input logic                           pf_push_ready,
-    input logic                           regs_ingress_hold,
-    input logic                           d_move,
-    input logic                           r_move,
-    input logic                           r_fail,
-    input logic                           sched_ingress_free_valid,
-    input logic         [    ENTRY_W-1:0] sched_ingress_free_entry,
-    input logic                           sched_ingress_merge_free_valid,
-    input logic         [    ENTRY_W-1:0] sched_ingress_merge_free_entry,
-    input logic                           own_free_valid,
-    input logic         [    ENTRY_W-1:0] own_free_entry,
-    input logic                           ingress_sched_disp_valid,
-    input fau_disp_t                      ingress_sched_disp,
-    input logic                           sched_ingress_disp_ready,
-    input logic                           ingress_sync_bar_valid,
-    input fau_bar_req_t                   ingress_sync_bar,
-    input logic                           sync_ingress_bar_ready,
-    input logic                           ingress_egress_rsp_valid,
-    input fau_rsp_t                       ingress_egress_rsp,
-    input logic                           egress_ingress_rsp_ready
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            ready,
+    input logic                            fau_fab_req_credit,
+    input logic                            a_valid_q,
+    input logic                            a_accept,
+    input logic                            a_drop,
+    input logic          [    ENTRY_W-1:0] alloc_entry,
+    input logic          [NUM_ENTRIES-1:0] free_q,
+    input logic          [   CREDIT_W-1:0] fab_credit_q,
+    input logic                            credit_d_q,
+    input logic          [   CREDIT_W-1:0] owed_q,
+    input logic          [   CREDIT_W-1:0] aq_count_q,
+    input logic                            aq_inflight_q,
+    input logic                            pf_push_ready,
+    input logic                            regs_ingress_hold,
+    input logic                            d_move,
+    input logic                            r_move,
+    input logic                            r_fail,
+    input logic                            sched_ingress_free_valid,
+    input logic          [    ENTRY_W-1:0] sched_ingress_free_entry,
+    input logic                            sched_ingress_merge_free_valid,
+    input logic          [    ENTRY_W-1:0] sched_ingress_merge_free_entry,
+    input logic                            own_free_valid,
+    input logic          [    ENTRY_W-1:0] own_free_entry,
+    input logic                            ingress_sched_disp_valid,
+    input fau_disp_t                       ingress_sched_disp,
+    input logic                            sched_ingress_disp_ready,
+    input logic                            ingress_sync_bar_valid,
+    input fau_bar_req_t                    ingress_sync_bar,
+    input logic                            sync_ingress_bar_ready,
+    input logic                            ingress_egress_rsp_valid,
+    input fau_rsp_t                        ingress_egress_rsp,
+    input logic                            egress_ingress_rsp_ready,
+    input logic          [            1:0] pf_count,
+    input logic                            d_valid_q,
+    input logic                            r_valid_q,
+    input logic                            t_valid_q,
+    input logic                            t_skid_valid_q,
+    input fau_req_flit_t                   a_flit_q
 );
+
+  typedef enum logic [1:0] {
+    OWN_FREE    = 2'd0,
+    OWN_INGRESS = 2'd1,
+    OWN_SCHED   = 2'd2
+  } owner_e;
+
+  owner_e                        owner_q        [NUM_ENTRIES];
+  logic                          disp_fire;
+  logic        [   CREDIT_W-1:0] ingress_count;
+  logic        [NUM_ENTRIES-1:0] owner_free;
+  logic        [   CREDIT_W-1:0] pipeline_count;
+
+  // requests accepted and not yet handed off, counted per requester id and tag
+  int unsigned                   held_id_q      [logic         [RID_W+TAG_W-1:0]];
+  logic                          hand_off;
+  logic                          hand_off_known;
+  logic        [RID_W+TAG_W-1:0] hand_off_id;
+
+  always_comb begin
+    hand_off    = 1'b1;
+    hand_off_id = '0;
+    if (ingress_sched_disp_valid && sched_ingress_disp_ready)
+      hand_off_id = {ingress_sched_disp.rid, ingress_sched_disp.tag};
+    else if (ingress_sync_bar_valid && sync_ingress_bar_ready)
+      hand_off_id = {ingress_sync_bar.rid, ingress_sync_bar.tag};
+    else if (ingress_egress_rsp_valid && egress_ingress_rsp_ready)
+      hand_off_id = {ingress_egress_rsp.rid, ingress_egress_rsp.tag};
+    else hand_off = 1'b0;
+  end
+
+  always_comb begin
+    hand_off_known = held_id_q.exists(hand_off_id);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_id_q.delete();
+    end else begin
+      if (a_accept) held_id_q[{a_flit_q.hdr.rid, a_flit_q.hdr.tag}]++;
+      if (hand_off && held_id_q.exists(hand_off_id)) begin
+        if (held_id_q[hand_off_id] == 1) held_id_q.delete(hand_off_id);
+        else held_id_q[hand_off_id]--;
+      end
+    end
+  end
+
+  // owner of every request buffer entry
+  assign disp_fire = ingress_sched_disp_valid && sched_ingress_disp_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < NUM_ENTRIES; e++) owner_q[e] <= OWN_FREE;
+    end else begin
+      if (own_free_valid) owner_q[own_free_entry] <= OWN_FREE;
+      if (sched_ingress_free_valid) owner_q[sched_ingress_free_entry] <= OWN_FREE;
+      if (sched_ingress_merge_free_valid) owner_q[sched_ingress_merge_free_entry] <= OWN_FREE;
+      if (disp_fire) owner_q[ingress_sched_disp.entry] <= OWN_SCHED;
+      if (a_accept) owner_q[alloc_entry] <= OWN_INGRESS;
+    end
+  end
+
+  always_comb begin
+    ingress_count = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      ingress_count = ingress_count + CREDIT_W'(owner_q[e] == OWN_INGRESS);
+      owner_free[e] = (owner_q[e] == OWN_FREE);
+    end
+  end
+
+  assign pipeline_count = aq_count_q + CREDIT_W'(aq_inflight_q) + CREDIT_W'(pf_count)
+                        + CREDIT_W'(d_valid_q) + CREDIT_W'(r_valid_q) + CREDIT_W'(t_valid_q)
+                        + CREDIT_W'(t_skid_valid_q);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -96,6 +175,32 @@ module fau_ingress_chk
   a_free_distinct_merge_own :
   assert property ((sched_ingress_merge_free_valid && own_free_valid)
                    |-> (sched_ingress_merge_free_entry != own_free_entry));
+
+  // each allocation is handed off once and freed once
+  a_alloc_owner_free :
+  assert property (a_accept |-> (owner_q[alloc_entry] == OWN_FREE));
+
+  a_disp_owner_ingress :
+  assert property (disp_fire |-> (owner_q[ingress_sched_disp.entry] == OWN_INGRESS));
+
+  a_own_free_owner_ingress :
+  assert property (own_free_valid |-> (owner_q[own_free_entry] == OWN_INGRESS));
+
+  a_sched_free_owner_sched :
+  assert property (sched_ingress_free_valid |-> (owner_q[sched_ingress_free_entry] == OWN_SCHED));
+
+  a_merge_free_owner_sched :
+  assert property (sched_ingress_merge_free_valid
+                   |-> (owner_q[sched_ingress_merge_free_entry] == OWN_SCHED));
+
+  a_free_map_matches_owner :
+  assert property (free_q == owner_free);
+
+  a_hand_off_was_accepted :
+  assert property (hand_off |-> hand_off_known);
+
+  a_nothing_lost :
+  assert property (pipeline_count == ingress_count);
 
   // hold and log
   a_hold_stops_compare :
@@ -175,5 +280,11 @@ bind fau_ingress fau_ingress_chk u_ingress_chk (
     .sync_ingress_bar_ready        (sync_ingress_bar_ready),
     .ingress_egress_rsp_valid      (ingress_egress_rsp_valid),
     .ingress_egress_rsp            (ingress_egress_rsp),
-    .egress_ingress_rsp_ready      (egress_ingress_rsp_ready)
+    .egress_ingress_rsp_ready      (egress_ingress_rsp_ready),
+    .pf_count                      (pf_count),
+    .d_valid_q                     (d_valid_q),
+    .r_valid_q                     (r_valid_q),
+    .t_valid_q                     (t_valid_q),
+    .t_skid_valid_q                (t_skid_valid_q),
+    .a_flit_q                      (a_flit_q)
 );

@@ -6,6 +6,7 @@ module fau_sched_tb;
   localparam int RESERVED = NUM_LTE - 1;
   localparam int WATCHDOG = 4000;
   localparam int SNOOP_LIMIT = 400;
+  localparam int DEEP_QUEUE = NUM_ENTRIES * 3 / 8;
 
   typedef enum logic [1:0] {
     PIN_NONE,
@@ -25,6 +26,8 @@ module fau_sched_tb;
     CV_MERGE_QUEUED,
     CV_RECHECK_FORCE,
     CV_DEEP_SNOOP,
+    CV_FILL_STREAM,
+    CV_SNOOP_GONE,
     NUM_CV
   } cover_e;
 
@@ -34,7 +37,9 @@ module fau_sched_tb;
     SC_SNOOP,
     SC_PASSTHRU,
     SC_RESET,
-    SC_DEEP_SNOOP
+    SC_DEEP_SNOOP,
+    SC_FILL_STREAM,
+    SC_SNOOP_RELEASE
   } scenario_e;
 
   logic clk;
@@ -120,6 +125,7 @@ module fau_sched_tb;
   int                             snoop_idx;
   int                             hot_lines;
   int                             errors;
+  int                             forced_total;
   int                             cov           [      NUM_CV];
   logic                           refill_wait   [     NUM_LTE];
   int                             cycle;
@@ -205,6 +211,7 @@ module fau_sched_tb;
 
   function automatic fau_mode_e region_mode(int region);
     if (scenario == SC_PASSTHRU) return (region % 2 == 1) ? MODE_PASSTHRU : MODE_OWNED;
+    if (scenario == SC_SNOOP_RELEASE) return MODE_PASSTHRU;
     return (region == 3) ? MODE_PASSTHRU : MODE_OWNED;
   endfunction
 
@@ -399,7 +406,12 @@ module fau_sched_tb;
   function automatic bit cover_needed(scenario_e sc, cover_e cv);
     if (sc == SC_HOT) return 1'b0;
     if (sc == SC_DEEP_SNOOP) return (cv == CV_DEEP_SNOOP);
-    if (cv == CV_DEEP_SNOOP) return 1'b0;
+    if (sc == SC_FILL_STREAM) return (cv == CV_FILL_STREAM);
+    if (sc == SC_SNOOP_RELEASE) return (cv == CV_SNOOP_GONE);
+    if ((cv == CV_DEEP_SNOOP) || (cv == CV_FILL_STREAM) || (cv == CV_SNOOP_GONE)) return 1'b0;
+    // with fewer entries than the force wait, a forced recheck needs a long run of
+    // dispatches, so the reduced build checks it once over all scenarios
+    if ((cv == CV_RECHECK_FORCE) && (NUM_ENTRIES < RECHECK_FORCE)) return 1'b0;
     // few lines compete in the snoop scenario, so rechecks rarely wait long
     return !((sc == SC_SNOOP) && (cv == CV_RECHECK_FORCE));
   endfunction
@@ -449,6 +461,27 @@ module fau_sched_tb;
       end
       SC_PASSTHRU: begin
         hot_lines = 20;
+      end
+      // a waiting line behind new fills that land every two or three ops
+      SC_FILL_STREAM: begin
+        num_reqs  = 600;
+        pct_disp  = 100;
+        pct_stall = 0;
+        pct_hold  = 0;
+        pct_noway = 0;
+        pct_snoop = 0;
+        pct_nr    = 0;
+        pct_ret   = 100;
+      end
+      // snoops of one passthru line that keeps being released and requested again
+      SC_SNOOP_RELEASE: begin
+        pct_disp  = 30;
+        pct_stall = 0;
+        pct_hold  = 0;
+        pct_noway = 0;
+        pct_snoop = 40;
+        pct_nr    = 0;
+        hot_lines = 1;
       end
       default: ;
     endcase
@@ -506,6 +539,7 @@ module fau_sched_tb;
       end
     end
     $write("\n");
+    forced_total += cov[CV_RECHECK_FORCE];
     $display(
         "%s scenario %s seed %0d: %0d requests, %0d merged, %0d rechecks, %0d snoops, max snoop answer %0d cycles, %0d cycles",
         (errors == errors_before) ? "PASS" : "FAIL", sc.name(), seed, completed, merged, rechecks,
@@ -518,8 +552,18 @@ module fau_sched_tb;
     automatic int seeds[3] = '{1, 7, 42};
     automatic
     scenario_e
-    scs[6] = '{SC_MIXED, SC_HOT, SC_SNOOP, SC_PASSTHRU, SC_RESET, SC_DEEP_SNOOP};
+    scs[8] = '{
+        SC_MIXED,
+        SC_HOT,
+        SC_SNOOP,
+        SC_PASSTHRU,
+        SC_RESET,
+        SC_DEEP_SNOOP,
+        SC_FILL_STREAM,
+        SC_SNOOP_RELEASE
+    };
     errors = 0;
+    forced_total = 0;
     drive_idle();
     foreach (scs[s]) begin
       foreach (seeds[k]) begin
@@ -528,6 +572,10 @@ module fau_sched_tb;
         if (errors == errs_before) passed++;
         else failed++;
       end
+    end
+    if ((NUM_ENTRIES < RECHECK_FORCE) && (forced_total == 0)) begin
+      $display("ERROR: CV_RECHECK_FORCE never happened in any scenario");
+      failed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit test failed");

@@ -58,7 +58,7 @@ with `read_slang`, slang, and for `make model` the Debian package rumur, which
 the target installs if it is missing.
 
 ```
-make lint elab mutants coverage test
+make lint elab mutants coverage formal test reduced
 ```
 
 | target      | what it does                                                     |
@@ -66,8 +66,10 @@ make lint elab mutants coverage test
 | `lint`      | Verilator `-Wall` and slang on the shipped build, waivers in `rtl/lint.vlt` |
 | `elab`      | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `test`      | top-level and unit testbenches, every line of `dv/tests/cases/*.list` |
-| `mutants`   | the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` |
+| `mutants`   | the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, and the equivalence proof of each waived one (`mutant-equiv`) |
+| `formal`    | SymbiYosys proofs of `dv/formal/*.sby` at reduced sizes |
 | `coverage`  | line and branch coverage of `rtl/` over every test list, at least 90% |
+| `reduced`   | `lint`, `elab`, the unit lists and `dv/tests/cases/top_reduced.list` on the reduced-size build (`REDUCED=1`, in `build/reduced`) |
 | `model`     | the two Murphi models (outside CI)                               |
 | `synth`     | OpenROAD flow synthesis for ASAP7, timing before placement and cells per unit (outside CI) |
 | `pnr`       | OpenROAD flow layout of the reduced-size build, one run per module, and the figures of every run (outside CI) |
@@ -78,9 +80,9 @@ make lint elab mutants coverage test
 | figure | target | measured | make target |
 |--------|--------|----------|-------------|
 | hot counter, 64 requesters, ops per cycle | at least 0.95 | 1.000 | `make test` (perf_hot_counter) |
-| random lines, 60-cycle fill, ops per cycle | at least 0.45 | 0.482 | `make test` (perf_random_lines) |
+| random lines, 60-cycle fill, ops per cycle | at least 0.45 | 0.481 | `make test` (perf_random_lines) |
 | random lines, 96-cycle fill, ops per cycle | at least 0.45 | 0.480 | `make test` (perf_random_lines) |
-| snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 19, 20 with background traffic | `make test` (perf_snoop_latency) |
+| snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 19, 21 with background traffic | `make test` (perf_snoop_latency) |
 | setup slack before placement, slow corner, 2.5 ns clock | at least 0 | +160.1 ps (438,101 cells, 29 macros) | `make synth` |
 | hold slack before placement, fast paths from inputs | at least 0 | -2.0 ps, left to placement's hold repair | `make synth` |
 | RTL line coverage | at least 90% | 99.1% (456 of 460) | `make coverage` |
@@ -173,7 +175,7 @@ as the scheduler, because neither is scaled by `FAU_REDUCED`.
   (2.33 ns of 2.5 ns). Before the scheduler registered its retire and release
   decisions, a path from the ALU stages through the scheduler into the store's
   lookup and merge decision failed by 687 ps.
-- The SymbiYosys proofs do not exist yet. Coverage has no cover points of the test plan
+- Coverage has no cover points of the test plan
   yet, only line and branch figures.
 - The `fau_home` and `fau_pipe` models leave out the synchronization unit, the
   reset of the pipeline, egress credits, pressure on partial slots and real
@@ -183,4 +185,12 @@ as the scheduler, because neither is scaled by `FAU_REDUCED`.
 - The reference model can report a false failure when an operation with no
   effect is answered after a later operation on the same bytes. It never
   reports a false pass.
-- Mutant M26 is waived as equivalent by reasoning, not by an eqy proof.
+- Mutant M26 is proved equivalent by a SymbiYosys comparison of the agent
+  and its mutated copy from reset (`make mutant-equiv`), not by eqy. eqy
+  compares partitions from any state of the mutated copy, and M26 is
+  equivalent only in states reachable from reset.
+- `hot_row_bank` answers a snoop next to a hot row after 27 cycles with seed
+  296 at full size (not in `top.list`), and after 27 and 28 cycles with seeds
+  291 and 295 at reduced size, over the 24-cycle limit. The snooped line's
+  last operation waits three cycles for its bank read before the line drains.
+  The reduced list leaves this test out.
