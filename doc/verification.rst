@@ -600,8 +600,9 @@ and ``a_released_line_gone`` look for, but not the handshakes that link them.
 The whole store was not proved, because it needs about 20 cycles to reach the
 first snoop answer and PDR did not close on its 1,000 to 1,800 latches.
 
-Not yet run
------------
+Gate-level runs
+---------------
 
-The gate-level run from an unknown state and the layout flow have not been
-run on this design.
+``make gates`` runs the reduced-size netlist in two top-level tests and from
+an unknown state through reset (see ``doc/physical.rst``). The layout runs
+and their limits are described there too.
