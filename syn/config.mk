@@ -27,9 +27,20 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION  = 40
+
+# the partial sums bring 3,251 port bits, more than the edge of a 40% core holds
+ifeq ($(DESIGN_NAME),fau_store_partial)
+export CORE_UTILIZATION  = 35
+endif
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
+
+# repair_timing fixes setup and hold over both corners, so hold is repaired where it is worst (BC).
+# The repair after global routing stays on because it sees the routed parasitics, and the hold
+# margin covers the step from global to detailed routing.
+export HOLD_SLACK_MARGIN      = 10
+export SKIP_INCREMENTAL_REPAIR = 0
 
 # the layout runs take the reduced-size build
 ifeq ($(FAU_REDUCED),1)
