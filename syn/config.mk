@@ -41,6 +41,8 @@ export GDS_ALLOW_EMPTY   = fake.*
 # margin covers the step from global to detailed routing.
 export HOLD_SLACK_MARGIN      = 10
 export SKIP_INCREMENTAL_REPAIR = 0
+export PRE_CTS_TCL            = $(FAU_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL   = $(FAU_ROOT)/syn/hold_repair.tcl
 
 # the layout runs take the reduced-size build
 ifeq ($(FAU_REDUCED),1)

@@ -288,7 +288,7 @@ module fau_agent_chk
 
   a_tracker_alloc_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tracker_busy_q == (outstanding_q | ((fau_home_req_valid && (fau_home_req.trk < TRK_W'(NUM_TRACKERS))) ?
+    tracker_busy_q == (outstanding_q | ((fau_home_req_valid && (int'(fau_home_req.trk) < NUM_TRACKERS)) ?
         NUM_TRACKERS'(1) << fau_home_req.trk : '0)));
 
   a_one_tracker_per_line :
