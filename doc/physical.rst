@@ -61,8 +61,12 @@ port, while the flops and macros of a module sit behind its clock tree. A port
 that is captured with little logic in between therefore fails hold by about
 the insertion delay of the tree, and hold repair buffers it. In the block the
 same port is driven by a flop of the same tree, so this repair is an artifact
-of the cut. Where a module has more than about a thousand such ports (the
-store's tags and banks), the repair reaches the resizer's buffer limit.
+of the cut and makes the module runs pessimistic in area. Where a module has
+more than about a thousand such ports (ingress, egress, the ALU, the agent and the store's tags
+and banks), the repair needs more buffers than the resizer's default limit of
+20% of the cells and stops with RSZ-0060. ``syn/hold_repair.tcl``, sourced
+before clock tree synthesis and before global routing, therefore raises that
+limit to 100%. The SDC is unchanged.
 
 ``fau_store_partial`` has more port bits than the edge of a 40% core holds,
 so its run uses a core utilization of 35%.
@@ -74,6 +78,7 @@ Setting                      Reason
 ``PLACE_DENSITY = 0.55``     spreads the cells over the core
 ``MACRO_PLACE_HALO = 2 2``   keeps standard cells off the macro pins
 ``HOLD_SLACK_MARGIN = 10``   covers the step from global to detailed routing
+buffer limit 100%            hold repair on the ports of a module run
 incremental repair on        the repair after global routing sees routed
                              parasitics
 ===========================  ======================================================
