@@ -261,7 +261,7 @@ which cannot be reached because the two-bit answer code has an arm for every
 value. A ``verilator coverage_off`` and ``coverage_on`` pragma pair is placed
 around the arm, so the exclusion moves with it when the file changes.
 
-All 89 runs of the lists passed, and the following figures were measured.
+All 98 runs of the lists passed, and the following figures were measured.
 Files without coverage points (``fau_pkg.sv``, ``fau_top.sv``) are omitted.
 
 =========================  ========  =========  =========  =========
@@ -283,22 +283,22 @@ File                       Lines     Covered    Branches   Covered
 ``fau_rr_arb.sv``          100.0%    4/4        100.0%     8/8
 ``fau_sched.sv``           100.0%    4/4        100.0%     2/2
 ``fau_sched_cam.sv``       100.0%    7/7        100.0%     10/10
-``fau_sched_issue.sv``     100.0%    9/9        100.0%     14/14
-``fau_sched_snoop.sv``     100.0%    17/17      100.0%     22/22
-``fau_sched_table.sv``     100.0%    50/50      100.0%     90/90
+``fau_sched_issue.sv``     100.0%    12/12      100.0%     12/12
+``fau_sched_snoop.sv``     100.0%    19/19      100.0%     22/22
+``fau_sched_table.sv``     100.0%    49/49      100.0%     90/90
 ``fau_store.sv``           100.0%    2/2        100.0%     4/4
 ``fau_store_banks.sv``     100.0%    12/12      100.0%     8/8
 ``fau_store_fill.sv``      100.0%    11/11      100.0%     18/18
 ``fau_store_fold_add.sv``  100.0%    2/2        100.0%     2/2
 ``fau_store_out.sv``       100.0%    36/36      100.0%     84/84
-``fau_store_partial.sv``   100.0%    38/38      97.1%      66/68
+``fau_store_partial.sv``   100.0%    38/38      100.0%     68/68
 ``fau_store_tags.sv``      100.0%    27/27      100.0%     58/58
 ``fau_sync.sv``            100.0%    38/38      100.0%     78/78
 ``fau_sync_barrier.sv``    100.0%    5/5        100.0%     10/10
 ``fau_sync_evq.sv``        100.0%    8/8        100.0%     14/14
 ``fau_sync_pick.sv``       100.0%    14/14      95.8%      23/24
 ``fau_sync_sweep.sv``      100.0%    1/1        100.0%     6/6
-overall                    99.1%     452/456    99.2%      917/924
+overall                    99.1%     456/460    99.5%      917/922
 =========================  ========  =========  =========  =========
 
 The points that no test reaches are listed below. They are not excluded.
@@ -317,8 +317,6 @@ File                        Line  Point not reached
                             175,  region's register block, which no test
                             237   accesses
 ``fau_regs.sv``             329   saturation of the lost-entry count
-``fau_store_partial.sv``    273,  cancel of a fold in progress
-                            338
 ``fau_sync_pick.sv``        57    a pick kept on its entry (``keep``)
 ==========================  ====  =============================================
 
@@ -366,8 +364,9 @@ Point                                  Module               Reached when        
                                                             a region is in flight
 ``dispatched_request.kind``            ``fau_ingress_cov``  a request of that opcode, size and        rand_all_ops (the 38 kinds of SWAP to
                                                             ``nr`` leaves ingress after its checks    MAXU and CAS), waitne_write and nine
-                                                                                                      more (WAITNE.D), barrier (BARRIER.W and
-                                                                                                      .D), not reached: WAITNE.W and BARRIER.Q
+                                                                                                      more (WAITNE.D), waitne_word (WAITNE.W),
+                                                                                                      barrier (BARRIER.W and .D), barrier_quad
+                                                                                                      (BARRIER.Q)
 ``request_buffer_full``                ``fau_ingress_cov``  all 128 request buffer entries in use     backpressure, egress_no_credit,
                                                                                                       perf_random_lines, hot_row_bank,
                                                                                                       wait_table_full, every_error_status,
@@ -389,15 +388,15 @@ Point                                  Module               Reached when        
 ``bank_hold``                          ``fau_store_cov``    a bank hold raised                        hot_row_bank, store and 21 more
 ``every_partial_slot_taken``           ``fau_store_cov``    all 8 partial slots in use                partial_eviction, clean_merge_evict,
                                                                                                       rand_init, store
-``eviction_of_merged_line``            ``fau_store_cov``    a victim that holds a partial slot        store
+``eviction_of_merged_line``            ``fau_store_cov``    a victim that holds a partial slot        evict_merged, store
 ``snoop_of_merged_line``               ``fau_store_cov``    a snoop hit on a line that holds a        partial_eviction, clean_merge_snoop,
                                                             partial slot                              clean_merge_evict, snoop_random, store
                                                                                                       and five more
 ``c_fill_full``                        ``fau_store_chk``    a fill beat refused by the full landing   partial_eviction, perf_random_lines,
                                                             buffer                                    rand_amoadd_many_lines, store and
                                                                                                       fifteen more
-``forwarding_run_of_16``               ``fau_alu_cov``      16 back-to-back operations on one word,   every_error_status, wait_table_full
-                                                            each after the first forwarded
+``forwarding_run_of_16``               ``fau_alu_cov``      16 back-to-back operations on one word,   perf_hot_counter, every_error_status,
+                                                            each after the first forwarded            wait_table_full
 ``cas_q_upper_half_fail``              ``fau_alu_cov``      a CAS.Q whose low 64 bits match and high  cas_q_upper_fail, rand_all_ops and seven
                                                             64 bits differ                            more
 ``wait_table_full``                    ``fau_sync_cov``     256 waiters and arrivals in the table     wait_table_full, every_error_status,
@@ -412,13 +411,8 @@ Point                                  Module               Reached when        
                                                             operations of the region in flight
 =====================================  ===================  ========================================  ========================================
 
-Two planned points are not reached, because no test sends a WAITNE of size W
-or a BARRIER of size Q, so ``make coverage`` fails. No top-level test evicts a line
-that still holds a partial, because the victim choice passes over such lines
-while another way of the set holds neither a partial nor a waiter, and only
-the store testbench reaches ``eviction_of_merged_line``. ``perf_hot_counter``
-does not reach ``forwarding_run_of_16``, because its operations fall at random
-on the two 8-byte words of one 16-byte slot.
+Every planned point that is not excluded was reached in the last run of
+``make coverage``.
 
 Formal proofs
 -------------

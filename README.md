@@ -1,4 +1,4 @@
-# Gersau-FAU
+# Gersau-FAU 1.0
 
 Gersau-FAU is a far-atomics and synchronization unit for one home-node slice
 of a coherent many-core fabric. It executes RISC-V style AMOs on 32 and 64
@@ -30,26 +30,33 @@ from the home node. The RTL is SystemVerilog for ASAP7 at 400 MHz.
 
 ## Features
 
-- Request channel with 128 credits and a 128-entry request buffer. Opcode,
-  alignment and region checks with error responses and an eight-entry error
-  log.
-- SWAP, ADD, AND, OR, XOR, MIN, MAX, MINU and MAXU on 32 and 64 bits, each
-  also non-returning. CAS.D and CAS.Q.
-- Per-line arrival order through a 64-entry line table and per-line lists, and
-  one operation per cycle from a hot line through a one-cycle forwarding loop.
-- 32 KiB owned-line store (64 sets of 8 ways) in SRAM macros, with pseudo-LRU,
-  victim write-back and a two-line fill landing buffer.
-- Ownership agent with 48 trackers, a separate CompAck channel and a snoop
-  path that never waits for request credits.
-- OWNED and PASSTHRU regions (16), changed at run time with APPLY.
-- Merging of non-returning adds into per-line partials in OWNED regions.
-- 64 hardware barriers and a 256-entry wait table for WAITNE with write
-  wake-up, RECHECK on line loss, time-out and RETRY.
-- APB4 register file, described for software in `sw/fau_regs.h`.
+Release 1.0 has every feature of the requirements. Each is exercised by the
+top-level tests named beside it (`dv/tests/cases/top.list`), against the
+reference model.
+
+| feature | top-level tests |
+|---------|-----------------|
+| Request channel with 128 credits and a 128-entry request buffer | `backpressure`, `egress_no_credit`, `rand_init` |
+| Opcode, alignment and region checks with error responses, eight-entry error log, lost count and interrupt | `errors`, `every_error_status` |
+| SWAP, ADD, AND, OR, XOR, MIN, MAX, MINU and MAXU on 32 and 64 bits, returning and non-returning | `directed_amoadd`, `rand_all_ops` |
+| CAS.D and CAS.Q, including a CAS.Q that fails on its upper half only | `rand_all_ops`, `cas_q_upper_fail` |
+| Per-line arrival order through a 64-entry line table, other lines passing | `rand_amoadd_few_lines`, `rand_amoadd_many_lines`, `late_no_effect_answer` |
+| One operation per cycle on a hot word through the forwarding loop | `perf_hot_counter` |
+| 32 KiB owned-line store (64 sets of 8 ways) in SRAM macros, pseudo-LRU, victim write-back, two-line fill landing buffer | `rand_set_conflict`, `evict_last_op`, `perf_random_lines` |
+| Ownership agent with 48 trackers, two-beat fills, a separate CompAck channel and write-back channel | `perf_random_lines`, `compack_blocked_readown`, `reserved_entry_fill` |
+| Snoops on their own path, never waiting for request credits or trackers, answered within the snoop budget | `snoop_random`, `snoop_during_rerequest`, `snoop_in_release`, `snoop_evicting_blocked`, `snoop_evicting_no_tracker`, `snoop_crossing_writeback`, `hot_row_bank`, `perf_snoop_latency` |
+| OWNED and PASSTHRU regions (16), changed at run time with APPLY once no op of the region is in flight | `passthru`, `region_change_in_flight`, `apply_during_release` |
+| Merging of non-returning adds into per-line partials in OWNED regions, folded on write-back and snoop | `partial_eviction`, `evict_merged`, `clean_merge_evict`, `clean_merge_fold`, `clean_merge_snoop`, `merge_watched` |
+| 64 hardware barriers with reset, in every request size | `barrier`, `barrier_quad`, `barrier_reset_release` |
+| 256-entry wait table for WAITNE with write wake-up, RECHECK on line loss, time-out and RETRY | `waitne_write`, `waitne_word`, `waitne_timeout`, `waitne_snoop`, `waitne_evict`, `wait_table_full`, `wait_way_all_pinned`, `timeout_under_recheck` |
+| Synchronization programs beside random atomics | `ticket_lock`, `producer_consumer` |
+| Reset in mid-traffic and an access in the first cycle after reset | `reset_mid_traffic`, `rand_init` |
+| APB4 register file, described for software in `sw/fau_regs.h` | `errors`, `region_change_in_flight`, `rand_init` |
 
 The specification is `doc/interface.rst`. The microarchitecture is in
-`doc/architecture.rst`, the protocol models in `doc/protocol.rst`, the design
-review in `doc/design_review.rst` and the testbench in `doc/verification.rst`.
+`doc/architecture.rst`, the layout flow in `doc/physical.rst`, the protocol
+models in `doc/protocol.rst`, the design review in `doc/design_review.rst`
+and the testbench, proofs and cover points in `doc/verification.rst`.
 
 ## Running
 
