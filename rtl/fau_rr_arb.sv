@@ -1,17 +1,17 @@
 module fau_rr_arb #(
-  parameter int unsigned N = 4
+    parameter int unsigned N = 4
 ) (
-  input  logic         clk,
-  input  logic         rst_n,
-  input  logic [N-1:0] req,
-  input  logic         advance,
-  output logic [N-1:0] gnt
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic [N-1:0] req,
+    input  logic         advance,
+    output logic [N-1:0] gnt
 );
 
-  logic [N-1:0]   mask_q;
-  logic [N-1:0]   masked_req;
-  logic [N-1:0]   masked_gnt;
-  logic [N-1:0]   plain_gnt;
+  logic [N-1:0] mask_q;
+  logic [N-1:0] masked_req;
+  logic [N-1:0] masked_gnt;
+  logic [N-1:0] plain_gnt;
 
   assign masked_req = req & mask_q;
   assign masked_gnt = masked_req & ~(masked_req - 1'b1);
