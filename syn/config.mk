@@ -32,6 +32,12 @@ export CORE_UTILIZATION  = 40
 ifeq ($(DESIGN_NAME),fau_store_partial)
 export CORE_UTILIZATION  = 35
 endif
+
+# eight macros take most of the banks' core, and at 40% detailed placement finds no
+# site for two wire buffers between them
+ifeq ($(DESIGN_NAME),fau_store_banks)
+export CORE_UTILIZATION  = 30
+endif
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
