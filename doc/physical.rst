@@ -69,7 +69,9 @@ before clock tree synthesis and before global routing, therefore raises that
 limit to 100%. The SDC is unchanged.
 
 ``fau_store_partial`` has more port bits than the edge of a 40% core holds,
-so its run uses a core utilization of 35%.
+so its run uses a core utilization of 35%. The eight macros of
+``fau_store_banks`` take most of its core, and at 40% detailed placement
+found no site for two wire buffers between them, so its run uses 30%.
 
 ===========================  ======================================================
 Setting                      Reason

@@ -84,31 +84,33 @@ make lint elab mutants coverage formal test reduced
 
 ## Results
 
+Measured on this release with the make targets named. Targets are those of
+the requirements.
+
 | figure | target | measured | make target |
 |--------|--------|----------|-------------|
-| hot counter, 64 requesters, ops per cycle | at least 0.95 | 1.000 | `make test` (perf_hot_counter) |
-| random lines, 60-cycle fill, ops per cycle | at least 0.45 | 0.481 | `make test` (perf_random_lines) |
-| random lines, 96-cycle fill, ops per cycle | at least 0.45 | 0.480 | `make test` (perf_random_lines) |
-| snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 19, 21 with background traffic | `make test` (perf_snoop_latency) |
-| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | +160.1 ps (438,101 cells, 29 macros) | `make synth` |
-| hold slack before placement, fast paths from inputs | at least 0 | -2.0 ps, left to placement's hold repair | `make synth` |
+| hot counter, 64 requesters on one 8-byte word, ops per cycle | at least 0.95 | 1.000 | `make test` (perf_hot_counter) |
+| random lines, 60-cycle fill, ops per cycle | at least 0.45 | 0.484 | `make test` (perf_random_lines) |
+| random lines, 96-cycle fill, ops per cycle | at least 0.45 | 0.483 | `make test` (perf_random_lines) |
+| snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 15, and 15 with background traffic | `make test` (perf_snoop_latency) |
+| snoop next to a hot row, worst of 100 seeds, cycles to the last answer beat | at most 24 | 17 | `hot_row_bank` seeds 201 to 300 |
+| top-level and unit tests, shipped build | all pass | 98 passed, 0 failed | `make test` |
+| unit tests and short top-level list, reduced build | all pass | 38 passed, 0 failed | `make reduced` |
+| SymbiYosys proofs, reduced build | all pass | 16 passed, 0 failed (14 unbounded, 2 bounded) | `make formal` |
+| planted faults | at most two waived | 29 killed, 1 proved equivalent (M26) | `make mutants` |
 | RTL line coverage | at least 90% | 99.1% (456 of 460) | `make coverage` |
-| RTL branch coverage | at least 90% | 99.2% (921 of 928) | `make coverage` |
+| RTL branch coverage | at least 90% | 99.5% (917 of 922) | `make coverage` |
+| cover points of the test plan | every point reached or excluded with a reason | every point reached, 31 excluded | `make coverage` |
 | protocol model `fau_home` | no violation | 412,115 states, no error | `make model` |
 | pipeline model `fau_pipe` | no violation | 677,724 states, no error | `make model` |
+| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | +160.1 ps (438,101 cells, 29 macros) | `make synth` |
 | gate-level netlist, reduced size, `directed_amoadd` seed 1 and `rand_amoadd_few_lines` seed 11 | pass | both pass against the reference model | `make gates` |
 | gate-level netlist from unknown state, control outputs after reset | known on every cycle | known on every cycle, `fau_ready` set | `make gates` |
 
-Layout runs of the reduced-size build, from `make pnr` (slack in ps, after
-detailed routing, with the flow's extracted parasitics). Total negative slack
-is 0 at both corners in every run listed. A run is clean when every net is
-routed, the router reports no violation and no corner has negative slack.
-
-| run | cells | macros | core area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | clean |
-|-----|------:|-------:|----------------:|------------:|---------:|--------:|---------:|--------:|----:|---------:|-------|
-| `fau_sched` | 16,324 | 0 | 4,524 | 44.6% | +317.8 | +67.2 | +1,218.6 | +31.3 | 0 | 0 | yes |
-| `fau_store_fill` | 8,964 | 0 | 2,243 | 49.1% | +798.4 | +46.2 | +1,172.4 | +28.1 | 0 | 0 | yes |
-| `fau_sync` | 20,335 | 2 | 10,710 | 41.9% | +926.3 | +70.6 | +1,296.5 | +25.9 | 0 | 0 | yes |
+The figures of `make model`, `make synth` and `make gates` were measured on
+the RTL before the last changes to the scheduler's issue order, snoop bank
+hold and line table and to the store's bank arbitration. The other figures
+were measured on this release.
 
 ## Layout runs
 
@@ -119,13 +121,37 @@ lays out the reduced-size build module by module, one run after another: the
 scheduler, the synchronization unit, ingress, egress, the ALU, the agent and
 the register file as units, and the store as its five submodules, because its
 line-wide paths do not shrink with the table sizes. Every run is below 40,000
-cells before placement. `PNR_RUNS` selects runs. Each run times its ports with the external
-delays of `syn/constraint.sdc`, so paths between units are timed whole only
-before placement (`make synth`). The flow settings are described in
-`doc/physical.rst`.
+cells before placement, and `PNR_RUNS` selects runs. Each run times its ports
+with the external delays of `syn/constraint.sdc`, so paths between units are
+timed whole only before placement (`make synth`). The flow settings are
+described in `doc/physical.rst`.
+
+Figures of `make pnr` (slack in ps, after detailed routing, with the flow's
+extracted parasitics). Total negative slack is 0 at both corners in every run
+listed. A run is clean when every net is routed, the router reports no
+violation and no corner has negative slack. Cells include the hold buffers
+that the module cut makes necessary (see `doc/physical.rst`).
+
+| run | cells | macros | core area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | clean |
+|-----|------:|-------:|----------------:|------------:|---------:|--------:|---------:|--------:|----:|---------:|-------|
+| `fau_sched` | 16,314 | 0 | 4,564 | 44.7% | +321.4 | +59.9 | +1,118.0 | +34.2 | 0 | 0 | yes |
+| `fau_sync` | 20,335 | 2 | 10,710 | 41.9% | +926.3 | +70.6 | +1,296.5 | +25.9 | 0 | 0 | yes |
+| `fau_egress` | 23,123 | 0 | 6,190 | 48.5% | +1,065.5 | +92.9 | +1,305.9 | +41.4 | 0 | 0 | yes |
+| `fau_alu` | 13,963 | 0 | 3,793 | 48.2% | +700.8 | +59.9 | +1,373.0 | +33.3 | 0 | 0 | yes |
+| `fau_agent` | 11,199 | 2 | 3,010 | 56.3% | +886.4 | +19.2 | +1,219.2 | +8.2 | 0 | 0 | yes |
+| `fau_regs` | 23,050 | 0 | 5,888 | 47.4% | +906.8 | +67.3 | +1,435.6 | +33.4 | 0 | 0 | yes |
+| `fau_store_tags` | 13,971 | 8 | 7,905 | 43.9% | +130.5 | +66.5 | +833.6 | +33.1 | 0 | 0 | yes |
+| `fau_store_fill` | 8,964 | 0 | 2,243 | 49.1% | +798.4 | +46.2 | +1,172.4 | +28.1 | 0 | 0 | yes |
+
+`fau_sync`, `fau_store_fill` and `fau_regs` were laid out before
+`syn/hold_repair.tcl` raised the resizer's buffer limit, which they did not
+reach. The `fau_sync` run predates the coverage pragmas in `fau_sync.sv`,
+which change no logic. `fau_store_banks`, `fau_store_out`, `fau_ingress` and
+`fau_store_partial` are missing from the table (see Known issues).
 
 Cells per unit before placement, from `make synth FAU_REDUCED=1` (reduced
-size) and `make synth` (shipped size). Macros count as cells.
+size) and `make synth` (shipped size), on the RTL before the last changes to
+the scheduler and the store's bank arbitration. Macros count as cells.
 
 | unit | cells, reduced | flops | macros | area (um2) | cells, shipped | flops | area (um2) |
 |------|------:|------:|-------:|-----------:|------:|------:|-----------:|
@@ -150,48 +176,51 @@ as the scheduler, because neither is scaled by `FAU_REDUCED`.
 
 ## Known issues
 
+No known issue corrupts data, hangs the block or leaves out a feature of the
+requirements.
+
+- `make pnr` is not clean on every module. Of its twelve runs, the ones in the
+  table under Layout runs routed clean. Two runs missed in two attempts each:
+  - `fau_store_banks` (7,588 cells before placement, eight macros): detailed
+    placement found no site for two wire buffers between the macros at a 40%
+    core, and at a 30% core the 13,693 hold buffers that clock tree synthesis
+    added for its ports did not fit (2,390 cells unplaced).
+  - `fau_store_out` (37,354 cells before placement): the first run was
+    stopped in global placement for lack of time. The second reached global
+    routing with 27,839 hold buffers added for its ports, a worst setup slack
+    of +624.4 ps at WC and no hold violation after repair, at 60% utilization,
+    and its detailed routing was killed for lack of memory (13.1 GB) at 70% of
+    the first pass, with the scheduler and egress runs beside it.
+- The runs of `fau_ingress` and `fau_store_partial` are not reported. Their
+  first attempts stopped in clock tree synthesis at the resizer's buffer
+  limit (`fau_ingress`) and in pin placement (`fau_store_partial`), and their
+  second attempts, with the settings now in `syn/config.mk`, were still in
+  detailed routing when these results were recorded.
+- Each module of `make pnr` is laid out with 500 ps of external delay on
+  every port, so paths that cross units are timed with wires only in a layout
+  of the whole block, which was not run. The hold buffers on module ports
+  (for example 5,049 of the agent's 11,199 cells) come from timing the ports
+  against the ideal clock and would not be needed in the block.
 - The three largest units are big for their job: the scheduler has 104,663
   cells, the store 161,843 and the synchronization unit 94,476 (`make synth`,
-  before placement), mostly wide multiplexers over the 64 line-table
-  entries, the 512 store locations and the 256 wait entries. The whole design
-  is therefore laid out at reduced size and unit by unit (see Layout runs).
-- `make pnr` lays out each module with 500 ps of external delay on every port.
-  Paths that cross units are timed with wires only after a layout of the whole
-  block, which does not exist.
-- Of the twelve runs of `make pnr`, `fau_sched`, `fau_store_fill` and
-  `fau_sync` have been routed, all clean. `fau_store_tags` and `fau_store_banks` stopped in clock
-  tree synthesis, where hold repair reached the resizer's buffer limit
-  (RSZ-0060). Tags had 1,275 hold violations (worst -205 ps) and banks 1,122
-  (worst -94 ps), on flops and macro data pins that capture a port with
-  little logic between. The external minimum input delay of 40 ps is
-  measured from the ideal clock edge, while the capturing flops sit behind a
-  clock tree of 100 ps or more. In the block these ports are driven by flops
-  of the same tree, so the violations belong to the cut, not to the design.
-  Referring the port delays of a module run to a virtual clock with the tree's
-  source latency would remove them and has not been tried. `fau_store_partial`
-  stopped in pin placement (3,251 port bits on a 308 um edge), which its own
-  core utilization of 35% in `syn/config.mk` addresses, not yet rerun.
-  `fau_store_out` (37,354 cells before placement, the largest), `fau_egress`,
-  `fau_regs`, `fau_ingress`, `fau_alu` and `fau_agent` have not been routed
-  yet.
+  before placement), mostly wide multiplexers over the 64 line-table entries,
+  the 512 store locations and the 256 wait entries.
 - `make synth` maps the design module by module. Flat synthesis did not
   finish: ABC mapping of the flattened netlist (about 358,000 generic cells)
-  ran for 25, 40 and 75 minutes in three attempts without completing.
-- The longest path before placement runs from the store's fold slot register
+  ran for 25, 40 and 75 minutes in three attempts without completing. The
+  longest path before placement runs from the store's fold slot register
   through the bank hold into the scheduler's issue pick and next-head update
-  (2.33 ns of 2.5 ns). Before the scheduler registered its retire and release
-  decisions, a path from the ALU stages through the scheduler into the store's
-  lookup and merge decision failed by 687 ps.
-- Coverage has no cover points of the test plan
-  yet, only line and branch figures.
+  (2.33 ns of 2.5 ns).
+- Three proofs are bounded or split. Per-line order in the scheduler holds to
+  depth 8 only, which does not fill the line table. The ALU's write to an
+  owned location holds to depth 18, which covers only the first writes after
+  a fill. That nothing of a snooped or released line stays in the store is
+  proved per store submodule, with the handshakes between them assumed. No
+  proof follows a request end to end. The scoreboard checks exactly one
+  response per request in every simulation.
 - The `fau_home` and `fau_pipe` models leave out the synchronization unit, the
   reset of the pipeline, egress credits, pressure on partial slots and real
   rows and banks (see `doc/protocol.rst`).
-- The test for a snoop to an EVICTING line covers a refused ReadOwn channel
-  but not the case of every tracker busy.
-- The reference model can report a false failure when an operation with no
-  effect is answered after a later operation on the same bytes. It never
-  reports a false pass.
 - Mutant M26 is proved equivalent by a SymbiYosys comparison of the agent
   and its mutated copy from reset (`make mutant-equiv`), not by eqy. eqy
   compares partitions from any state of the mutated copy, and M26 is
