@@ -93,7 +93,7 @@ the requirements.
 | random lines, 60-cycle fill, ops per cycle | at least 0.45 | 0.484 | `make test` (perf_random_lines) |
 | random lines, 96-cycle fill, ops per cycle | at least 0.45 | 0.483 | `make test` (perf_random_lines) |
 | snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 15, and 15 with background traffic | `make test` (perf_snoop_latency) |
-| snoop next to a hot row, worst of 100 seeds, cycles to the last answer beat | at most 24 | 17 | `hot_row_bank` seeds 201 to 300 |
+| snoop next to a hot row in one of its banks, worst of 12 snoops, cycles to the last answer beat | at most 24 | 15 and 17 (seeds 291 and 296) | `make test` (hot_row_bank) |
 | top-level and unit tests, shipped build | all pass | 98 passed, 0 failed | `make test` |
 | unit tests and short top-level list, reduced build | all pass | 38 passed, 0 failed | `make reduced` |
 | SymbiYosys proofs, reduced build | all pass | 16 passed, 0 failed (14 unbounded, 2 bounded) | `make formal` |
