@@ -129,6 +129,12 @@ snoop_evicting_no_tracker   snoop of a victim whose write-back the home holds
                             miss within 24 cycles
 ==========================  ===================================================
 
+The other tests of ``top.list`` are directed tests of the design review's
+findings, each named with its finding in ``doc/design_review.rst``, and
+``egress_no_credit``, which keeps most of the request buffer waiting for
+response credits. ``hot_row_bank``, for example, snoops lines whose banks also
+hold a hot counter and checks each answer against the 24-cycle budget.
+
 The unit testbenches (``dv/unit/sched``, ``dv/unit/store``, ``dv/unit/sync``)
 drive their unit from behavioral neighbours with their own models. The
 scheduler testbench also fails if one of its named corner events never
