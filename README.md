@@ -136,6 +136,7 @@ that the module cut makes necessary (see `doc/physical.rst`).
 |-----|------:|-------:|----------------:|------------:|---------:|--------:|---------:|--------:|----:|---------:|-------|
 | `fau_sched` | 16,314 | 0 | 4,564 | 44.7% | +321.4 | +59.9 | +1,118.0 | +34.2 | 0 | 0 | yes |
 | `fau_sync` | 20,335 | 2 | 10,710 | 41.9% | +926.3 | +70.6 | +1,296.5 | +25.9 | 0 | 0 | yes |
+| `fau_ingress` | 18,746 | 9 | 8,940 | 47.1% | +1,108.8 | +90.7 | +1,317.5 | +6.6 | 0 | 0 | yes |
 | `fau_egress` | 23,123 | 0 | 6,190 | 48.5% | +1,065.5 | +92.9 | +1,305.9 | +41.4 | 0 | 0 | yes |
 | `fau_alu` | 13,963 | 0 | 3,793 | 48.2% | +700.8 | +59.9 | +1,373.0 | +33.3 | 0 | 0 | yes |
 | `fau_agent` | 11,199 | 2 | 3,010 | 56.3% | +886.4 | +19.2 | +1,219.2 | +8.2 | 0 | 0 | yes |
@@ -146,8 +147,8 @@ that the module cut makes necessary (see `doc/physical.rst`).
 `fau_sync`, `fau_store_fill` and `fau_regs` were laid out before
 `syn/hold_repair.tcl` raised the resizer's buffer limit, which they did not
 reach. The `fau_sync` run predates the coverage pragmas in `fau_sync.sv`,
-which change no logic. `fau_store_banks`, `fau_store_out`, `fau_ingress` and
-`fau_store_partial` are missing from the table (see Known issues).
+which change no logic. `fau_store_banks`, `fau_store_out` and `fau_store_partial` are missing from
+the table (see Known issues).
 
 Cells per unit before placement, from `make synth FAU_REDUCED=1` (reduced
 size) and `make synth` (shipped size), on the RTL before the last changes to
@@ -191,11 +192,12 @@ requirements.
     of +624.4 ps at WC and no hold violation after repair, at 60% utilization,
     and its detailed routing was killed for lack of memory (13.1 GB) at 70% of
     the first pass, with the scheduler and egress runs beside it.
-- The runs of `fau_ingress` and `fau_store_partial` are not reported. Their
-  first attempts stopped in clock tree synthesis at the resizer's buffer
-  limit (`fau_ingress`) and in pin placement (`fau_store_partial`), and their
-  second attempts, with the settings now in `syn/config.mk`, were still in
-  detailed routing when these results were recorded.
+- The run of `fau_store_partial` is not reported. Its first attempt stopped
+  in pin placement (3,251 port bits on the edge of a 40% core), and its second,
+  at the 35% core now in `syn/config.mk`, was still in detailed routing when
+  these results were recorded. The first attempt of `fau_ingress` stopped at
+  the resizer's buffer limit, and its second, with `syn/hold_repair.tcl`, is
+  the one in the table.
 - Each module of `make pnr` is laid out with 500 ps of external delay on
   every port, so paths that cross units are timed with wires only in a layout
   of the whole block, which was not run. The hold buffers on module ports
