@@ -10,6 +10,7 @@ package fau_pkg;
   parameter int unsigned OPND_W = 128;
   parameter int unsigned BEAT_W = 256;
   parameter int unsigned ROW_W = 128;
+  parameter int unsigned WORDPAIRS = 2 * BEAT_W / ROW_W;
 
   // FAU_REDUCED selects the small build used by the layout runs and the formal proofs
 `ifdef FAU_REDUCED

@@ -174,7 +174,7 @@ module fau_sched_snoop
   // hold off the drain and the read-out past the snoop budget.
   always_comb begin
     bank_hold_d = '0;
-    for (int wordpair = 0; wordpair < 4; wordpair++) begin
+    for (int wordpair = 0; wordpair < WORDPAIRS; wordpair++) begin
       bank_hold_d[fau_bank_of(loc, 2'(wordpair)).bank] = (state_d != SN_IDLE);
     end
   end

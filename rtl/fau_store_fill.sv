@@ -24,7 +24,6 @@ module fau_store_fill
     output logic     [     LTE_W-1:0] install_lte
 );
 
-  localparam int unsigned WORDPAIRS = 4;
   localparam int unsigned LINE_BITS = 2 * BEAT_W;
   localparam int unsigned SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
 

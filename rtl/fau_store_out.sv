@@ -60,7 +60,6 @@ module fau_store_out
     output logic     [            LTE_W-1:0] release_done_lte
 );
 
-  localparam int unsigned WORDPAIRS = 4;
   localparam int unsigned LINE_BITS = 2 * BEAT_W;
   localparam int unsigned QUEUE_DEPTH = NUM_LTE;
   localparam int unsigned QPTR_W = $clog2(QUEUE_DEPTH);

@@ -47,7 +47,6 @@ module fau_store_partial
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned LANES = 8;
   localparam int unsigned LANE_W = 64;
-  localparam int unsigned WORDPAIRS = 4;
 
   typedef enum logic [1:0] {
     LANE_FREE = 2'd0,
