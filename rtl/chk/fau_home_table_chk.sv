@@ -1,0 +1,277 @@
+module fau_home_table_chk
+  import fau_home_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // output channels
+    input logic                                 table_ingress_req_ready,
+    input logic                                 table_sf_lookup_valid,
+    input home_sf_lookup_t                      table_sf_lookup,
+    input logic                                 sf_table_lookup_ready,
+    input logic                                 table_sf_update_valid,
+    input home_sf_update_t                      table_sf_update,
+    input logic                                 sf_table_update_ready,
+    input logic                                 table_snoop_job_valid,
+    input home_snoop_job_t                      table_snoop_job,
+    input logic                                 snoop_table_job_ready,
+    input logic                                 table_mem_read_valid,
+    input home_mem_read_cmd_t                   table_mem_read,
+    input logic                                 mem_table_read_ready,
+    input logic                                 table_mem_write_valid,
+    input home_mem_write_cmd_t                  table_mem_write,
+    input logic                                 mem_table_write_ready,
+    input logic                                 table_data_fill_valid,
+    input home_fill_cmd_t                       table_data_fill,
+    input logic                                 data_table_fill_ready,
+    input logic                                 table_data_copy_valid,
+    input logic                [HOME_LTE_W-1:0] table_data_copy_lte,
+    input logic                                 data_table_copy_ready,
+
+    // line table state
+    input logic [              HOME_LTE-1:0]                  active,
+    input logic [              HOME_LTE-1:0][HOME_LINE_W-1:0] line_q,
+    input logic [              HOME_LTE-1:0]                  head_valid_q,
+    input logic [              HOME_LTE-1:0][ HOME_REQ_W-1:0] head_q,
+    input logic [$clog2(HOME_LTE_GEN+1)-1:0]                  gen_free_q,
+
+    // queue events
+    input logic                  req_go,
+    input logic                  req_miss,
+    input logic [HOME_REQ_W-1:0] req1_entry,
+    input logic                  table_ingress_rb_free_valid,
+    input logic [HOME_REQ_W-1:0] table_ingress_rb_free_entry,
+
+    // matches and transactions
+    input logic                req1_valid_q,
+    input logic                ack1_valid_q,
+    input logic [HOME_LTE-1:0] req_match,
+    input logic [HOME_LTE-1:0] ack_match,
+    input logic [HOME_LTE-1:0] wb_match,
+    input logic [HOME_LTE-1:0] ack_hit,
+    input logic [HOME_LTE-1:0] start_req,
+    input logic [HOME_LTE-1:0] start_wb,
+    input logic [HOME_LTE-1:0] start_evict,
+    input logic [HOME_LTE-1:0] txn_busy,
+    input logic [HOME_LTE-1:0] txn_req,
+    input logic [HOME_LTE-1:0] txn_outstanding,
+    input logic [HOME_LTE-1:0] finish_gnt,
+    input logic                wb1_valid_q,
+    input logic                wb_go
+);
+
+  localparam int unsigned WB_WAIT_LIMIT = 4096;
+
+  logic [ HOME_LTE-1:0] gen_pool;
+  logic [ HOME_LTE-1:0] wb_pool;
+  logic [ HOME_LTE-1:0] evict_pool;
+  logic                 line_clash;
+  logic                 head_clash;
+  logic [HOME_REQS-1:0] queued_q;
+  logic [         31:0] wb_wait_q;
+
+  always_comb begin
+    for (int i = 0; i < HOME_LTE; i++) begin
+      gen_pool[i]   = (i < HOME_LTE_GEN);
+      wb_pool[i]    = (i >= HOME_LTE_WB_FIRST) && (i < HOME_LTE_EVICT_FIRST);
+      evict_pool[i] = (i >= HOME_LTE_EVICT_FIRST);
+    end
+  end
+
+  // one active entry per line, one queue per head
+  always_comb begin
+    line_clash = 1'b0;
+    head_clash = 1'b0;
+    for (int i = 0; i < HOME_LTE; i++) begin
+      for (int j = i + 1; j < HOME_LTE; j++) begin
+        if (active[i] && active[j] && line_q[i] == line_q[j]) line_clash = 1'b1;
+        if (active[i] && active[j] && head_valid_q[i] && head_valid_q[j] && head_q[i] == head_q[j]) begin
+          head_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  // request buffer entries held by a queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+    end else begin
+      if (table_ingress_rb_free_valid) queued_q[table_ingress_rb_free_entry] <= 1'b0;
+      if (req_go) queued_q[req1_entry] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wb_wait_q <= '0;
+    else if (wb1_valid_q && !wb_go) wb_wait_q <= wb_wait_q + 1'b1;
+    else wb_wait_q <= '0;
+  end
+
+  // disable iff samples rst_n, which lint reports as a synchronous use of the reset
+  // verilator lint_off SYNCASYNCNET
+
+  // handshakes
+  a_lookup_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_sf_lookup_valid && !sf_table_lookup_ready |=> table_sf_lookup_valid && $stable(
+      table_sf_lookup
+  ));
+
+  a_update_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_sf_update_valid && !sf_table_update_ready |=> table_sf_update_valid && $stable(
+      table_sf_update
+  ));
+
+  a_snoop_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_snoop_job_valid && !snoop_table_job_ready |=> table_snoop_job_valid && $stable(
+      table_snoop_job
+  ));
+
+  a_read_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_mem_read_valid && !mem_table_read_ready |=> table_mem_read_valid && $stable(
+      table_mem_read
+  ));
+
+  a_write_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_mem_write_valid && !mem_table_write_ready |=> table_mem_write_valid && $stable(
+      table_mem_write
+  ));
+
+  a_fill_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_data_fill_valid && !data_table_fill_ready |=> table_data_fill_valid && $stable(
+      table_data_fill
+  ));
+
+  a_copy_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_data_copy_valid && !data_table_copy_ready |=> table_data_copy_valid && $stable(
+      table_data_copy_lte
+  ));
+
+  a_snoop_targets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_snoop_job_valid |-> table_snoop_job.targets != '0);
+
+  // line table
+  a_one_entry_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_clash);
+
+  a_one_queue_per_request :
+  assert property (@(posedge clk) disable iff (!rst_n) !head_clash);
+
+  a_enqueue_once :
+  assert property (@(posedge clk) disable iff (!rst_n) req_go |-> !queued_q[req1_entry]);
+
+  a_free_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_ingress_rb_free_valid |-> queued_q[table_ingress_rb_free_entry]);
+
+  a_general_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(gen_free_q) == $countones(
+      ~active & gen_pool
+  ));
+
+  a_miss_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) req_miss |-> (~active & gen_pool) != '0);
+
+  a_ready_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) table_ingress_req_ready |-> gen_free_q != '0);
+
+  // search ports
+  a_req_match_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) req1_valid_q |-> $onehot0(req_match));
+
+  a_ack_match_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) ack1_valid_q |-> $onehot0(ack_match));
+
+  a_wb_match_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) wb1_valid_q |-> $onehot0(wb_match));
+
+  a_ack_hit_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ack_hit));
+
+  // pools
+  a_req_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) (txn_req & ~gen_pool) == '0);
+
+  a_wb_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) (start_wb & ~wb_pool) == '0);
+
+  a_evict_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) (start_evict & ~evict_pool) == '0);
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((start_req | start_wb | start_evict) & txn_busy) == '0);
+
+  a_txn_on_active :
+  assert property (@(posedge clk) disable iff (!rst_n) (txn_busy & ~active) == '0);
+
+  // transactions
+  a_end_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) (finish_gnt & txn_outstanding) == '0);
+
+  a_wb_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_wait_q < WB_WAIT_LIMIT);
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+
+bind fau_home_table fau_home_table_chk u_fau_home_table_chk (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .table_ingress_req_ready    (table_ingress_req_ready),
+    .table_sf_lookup_valid      (table_sf_lookup_valid),
+    .table_sf_lookup            (table_sf_lookup),
+    .sf_table_lookup_ready      (sf_table_lookup_ready),
+    .table_sf_update_valid      (table_sf_update_valid),
+    .table_sf_update            (table_sf_update),
+    .sf_table_update_ready      (sf_table_update_ready),
+    .table_snoop_job_valid      (table_snoop_job_valid),
+    .table_snoop_job            (table_snoop_job),
+    .snoop_table_job_ready      (snoop_table_job_ready),
+    .table_mem_read_valid       (table_mem_read_valid),
+    .table_mem_read             (table_mem_read),
+    .mem_table_read_ready       (mem_table_read_ready),
+    .table_mem_write_valid      (table_mem_write_valid),
+    .table_mem_write            (table_mem_write),
+    .mem_table_write_ready      (mem_table_write_ready),
+    .table_data_fill_valid      (table_data_fill_valid),
+    .table_data_fill            (table_data_fill),
+    .data_table_fill_ready      (data_table_fill_ready),
+    .table_data_copy_valid      (table_data_copy_valid),
+    .table_data_copy_lte        (table_data_copy_lte),
+    .data_table_copy_ready      (data_table_copy_ready),
+    .active                     (active),
+    .line_q                     (line_q),
+    .head_valid_q               (head_valid_q),
+    .head_q                     (head_q),
+    .gen_free_q                 (gen_free_q),
+    .req_go                     (req_go),
+    .req_miss                   (req_miss),
+    .req1_entry                 (req1_q.entry),
+    .table_ingress_rb_free_valid(table_ingress_rb_free_valid),
+    .table_ingress_rb_free_entry(table_ingress_rb_free_entry),
+    .req1_valid_q               (req1_valid_q),
+    .ack1_valid_q               (ack1_valid_q),
+    .req_match                  (req_match),
+    .ack_match                  (ack_match),
+    .wb_match                   (wb_match),
+    .ack_hit                    (ack_hit),
+    .start_req                  (start_req),
+    .start_wb                   (start_wb),
+    .start_evict                (start_evict),
+    .txn_busy                   (txn_busy),
+    .txn_req                    (txn_req),
+    .txn_outstanding            (txn_outstanding),
+    .finish_gnt                 (finish_gnt),
+    .wb1_valid_q                (wb1_valid_q),
+    .wb_go                      (wb_go)
+);

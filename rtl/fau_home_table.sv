@@ -1,0 +1,921 @@
+module fau_home_table
+  import fau_home_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // requests and request buffer
+    input  logic                          ingress_table_req_valid,
+    input  home_newreq_t                  ingress_table_req,
+    output logic                          table_ingress_req_ready,
+    output logic         [HOME_REQ_W-1:0] table_ingress_rb_rd_entry,
+    input  home_rb_t                      ingress_table_rb_rd,
+    output logic                          table_ingress_rb_free_valid,
+    output logic         [HOME_REQ_W-1:0] table_ingress_rb_free_entry,
+
+    // CompAck
+    input  logic      ingress_table_ack_valid,
+    input  home_ack_t ingress_table_ack,
+    output logic      table_ingress_ack_ready,
+
+    // write-back headers
+    input  logic         data_table_wb_valid,
+    input  home_wb_hdr_t data_table_wb,
+    output logic         table_data_wb_ready,
+
+    // snoop filter
+    output logic            table_sf_lookup_valid,
+    output home_sf_lookup_t table_sf_lookup,
+    input  logic            sf_table_lookup_ready,
+    input  logic            sf_table_result_valid,
+    input  home_sf_result_t sf_table_result,
+    output logic            table_sf_update_valid,
+    output home_sf_update_t table_sf_update,
+    input  logic            sf_table_update_ready,
+
+    // snoop engine
+    output logic             table_snoop_job_valid,
+    output home_snoop_job_t  table_snoop_job,
+    input  logic             snoop_table_job_ready,
+    input  logic             snoop_table_done_valid,
+    input  home_snoop_done_t snoop_table_done,
+
+    // memory interface
+    output logic                                 table_mem_read_valid,
+    output home_mem_read_cmd_t                   table_mem_read,
+    input  logic                                 mem_table_read_ready,
+    input  logic                                 mem_table_read_done_valid,
+    input  logic                [HOME_LTE_W-1:0] mem_table_read_done_lte,
+    output logic                                 table_mem_write_valid,
+    output home_mem_write_cmd_t                  table_mem_write,
+    input  logic                                 mem_table_write_ready,
+
+    // data path
+    output logic                              table_data_fill_valid,
+    output home_fill_cmd_t                    table_data_fill,
+    input  logic                              data_table_fill_ready,
+    input  logic                              data_table_fill_done_valid,
+    input  home_fill_done_t                   data_table_fill_done,
+    output logic                              table_data_copy_valid,
+    output logic            [ HOME_LTE_W-1:0] table_data_copy_lte,
+    input  logic                              data_table_copy_ready,
+    input  logic                              data_table_copy_done_valid,
+    input  home_copy_done_t                   data_table_copy_done,
+    output logic                              table_data_release_valid,
+    output logic            [HOME_WBUF_W-1:0] table_data_release_slot,
+
+    // agent state
+    input logic [HOME_AGENTS-1:0] ingress_agent_ready,
+    input logic [HOME_AGENTS-1:0] ingress_sweep_mask,
+
+    // errors and events
+    output logic      table_regs_err_valid,
+    output home_err_t table_regs_err,
+    output logic      table_regs_evict_event
+);
+
+  localparam int unsigned LTE = HOME_LTE;
+  localparam int unsigned GEN_CNT_W = $clog2(HOME_LTE_GEN + 1);
+
+  typedef enum logic [2:0] {
+    Q_IDLE,
+    Q_TXN,
+    Q_HEAD,
+    Q_HEADRD,
+    Q_MOVE
+  } queue_state_e;
+
+  typedef struct packed {
+    logic [HOME_LTE_W-1:0] lte;
+    logic                  evict;
+    home_sf_update_t       update;
+  } update_cmd_t;
+
+  typedef struct packed {
+    logic [HOME_LTE_W-1:0]  lte;
+    logic [HOME_LINE_W-1:0] line;
+    home_sf_entry_t         entry;
+    logic [HOME_WAY_W-1:0]  way;
+  } victim_cmd_t;
+
+  localparam int unsigned LOOKUP_W = $bits(home_sf_lookup_t);
+  localparam int unsigned UPDATE_W = $bits(update_cmd_t);
+  localparam int unsigned SNOOP_W = $bits(home_snoop_job_t);
+  localparam int unsigned READ_W = $bits(home_mem_read_cmd_t);
+  localparam int unsigned WRITE_W = $bits(home_mem_write_cmd_t);
+  localparam int unsigned FILL_W = $bits(home_fill_cmd_t);
+  localparam int unsigned VICTIM_W = $bits(victim_cmd_t);
+
+  function automatic logic [HOME_LTE_W-1:0] lte_index(logic [LTE-1:0] vector);
+    logic [HOME_LTE_W-1:0] index;
+    index = '0;
+    for (int i = LTE - 1; i >= 0; i--) begin
+      if (vector[i]) index = HOME_LTE_W'(i);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [LTE-1:0] pool_mask(int unsigned first, int unsigned count);
+    logic [LTE-1:0] mask;
+    for (int i = 0; i < LTE; i++) mask[i] = (i >= first) && (i < first + count);
+    return mask;
+  endfunction
+
+  localparam logic [LTE-1:0] GEN_POOL = pool_mask(0, HOME_LTE_GEN);
+  localparam logic [LTE-1:0] WB_POOL = pool_mask(HOME_LTE_WB_FIRST, HOME_LTE_WB);
+  localparam logic [LTE-1:0] EVICT_POOL = pool_mask(HOME_LTE_EVICT_FIRST, HOME_LTE_EVICT);
+
+  // line table and per-line queues
+  queue_state_e    [         LTE-1:0]                  qstate_q;
+  logic            [         LTE-1:0][HOME_LINE_W-1:0] line_q;
+  logic            [         LTE-1:0]                  head_valid_q;
+  logic            [         LTE-1:0][ HOME_REQ_W-1:0] head_q;
+  logic            [         LTE-1:0][ HOME_REQ_W-1:0] tail_q;
+  logic            [   HOME_REQS-1:0][ HOME_REQ_W-1:0] next_q;
+  logic            [         LTE-1:0]                  active;
+  logic            [         LTE-1:0]                  queue_more;
+  logic            [   GEN_CNT_W-1:0]                  gen_free_q;
+  logic                                                run_q;
+
+  // allocation, one per cycle
+  logic                                                alloc_rec_valid_q;
+  logic            [  HOME_LTE_W-1:0]                  alloc_rec_lte_q;
+  logic            [ HOME_LINE_W-1:0]                  alloc_rec_line_q;
+  logic            [         LTE-1:0]                  gen_free;
+  logic            [         LTE-1:0]                  wb_free;
+  logic            [         LTE-1:0]                  evict_free;
+  logic            [  HOME_LTE_W-1:0]                  gen_pick;
+  logic            [  HOME_LTE_W-1:0]                  wb_pick;
+  logic            [  HOME_LTE_W-1:0]                  evict_pick;
+  logic                                                alloc_wb;
+  logic                                                alloc_victim;
+  logic                                                alloc_req;
+  logic                                                alloc_move;
+  logic                                                gen_alloc;
+  logic                                                gen_retire;
+
+  // request stage
+  logic                                                req1_valid_q;
+  home_newreq_t                                        req1_q;
+  logic            [         LTE-1:0]                  req_match;
+  logic                                                req_hit;
+  logic            [  HOME_LTE_W-1:0]                  req_hit_lte;
+  logic                                                req_miss;
+  logic                                                req_go;
+  logic                                                req_take;
+  logic            [         LTE-1:0]                  append;
+
+  // CompAck stage
+  logic                                                ack1_valid_q;
+  logic            [HOME_AGENT_W-1:0]                  ack1_agent_q;
+  logic            [         LTE-1:0]                  ack_match;
+  logic            [         LTE-1:0]                  ack_hit;
+  logic                                                ack_err;
+  logic            [ HOME_LINE_W-1:0]                  ack1_line_q;
+
+  // write-back header stage
+  logic                                                wb1_valid_q;
+  home_wb_hdr_t                                        wb1_q;
+  logic            [         LTE-1:0]                  wb_match;
+  logic            [         LTE-1:0]                  wb_join;
+  logic            [         LTE-1:0]                  wb_keep;
+  logic            [         LTE-1:0]                  wb_hold;
+  logic                                                wb_matched;
+  logic                                                wb_joined;
+  logic                                                wb_drop;
+  logic                                                wb_err;
+  logic                                                wb_go;
+  logic                                                wb_take;
+
+  // victim search
+  logic                                                vic0_valid;
+  victim_cmd_t                                         vic0;
+  logic                                                vic1_valid_q;
+  victim_cmd_t                                         vic1_q;
+  logic            [         LTE-1:0]                  vic_match;
+  logic                                                vic_busy;
+
+  // finish, head load and hand-over
+  logic            [         LTE-1:0]                  finish_gnt;
+  logic                                                finish_valid;
+  logic            [  HOME_LTE_W-1:0]                  finish_lte;
+  logic                                                finish_more;
+  logic            [  HOME_REQ_W-1:0]                  finish_next;
+  logic                                                rb_free_valid_q;
+  logic            [  HOME_REQ_W-1:0]                  rb_free_entry_q;
+  logic            [         LTE-1:0]                  head_want;
+  logic            [         LTE-1:0]                  head_gnt;
+  logic                                                head_rd_valid_q;
+  logic            [  HOME_LTE_W-1:0]                  head_rd_lte_q;
+  logic            [  HOME_REQ_W-1:0]                  head_rd_entry_q;
+  logic            [         LTE-1:0]                  move_want;
+  logic            [         LTE-1:0]                  move_arb;
+  logic            [  HOME_LTE_W-1:0]                  move_lte;
+
+  // per-entry transaction ports
+  logic            [         LTE-1:0]                  start_req;
+  logic            [         LTE-1:0]                  start_wb;
+  logic            [         LTE-1:0]                  start_evict;
+  logic            [         LTE-1:0]                  lookup_want;
+  logic            [         LTE-1:0][   LOOKUP_W-1:0] lookup_data;
+  logic            [         LTE-1:0]                  lookup_gnt;
+  logic            [         LTE-1:0]                  update_want;
+  home_sf_update_t [         LTE-1:0]                  update_entry;
+  logic            [         LTE-1:0]                  update_evict;
+  logic            [         LTE-1:0][   UPDATE_W-1:0] update_data;
+  logic            [         LTE-1:0]                  update_gnt;
+  logic            [         LTE-1:0]                  update_taken;
+  logic            [         LTE-1:0]                  victim_want;
+  logic            [         LTE-1:0][HOME_LINE_W-1:0] victim_line;
+  home_sf_entry_t  [         LTE-1:0]                  victim_entry;
+  logic            [         LTE-1:0][ HOME_WAY_W-1:0] victim_way;
+  logic            [         LTE-1:0][   VICTIM_W-1:0] victim_data;
+  logic            [         LTE-1:0]                  victim_gnt;
+  logic            [         LTE-1:0]                  victim_to;
+  logic            [         LTE-1:0]                  way_free;
+  logic            [         LTE-1:0]                  snoop_want;
+  logic            [         LTE-1:0][    SNOOP_W-1:0] snoop_data;
+  logic            [         LTE-1:0]                  snoop_gnt;
+  logic            [         LTE-1:0]                  read_want;
+  logic            [         LTE-1:0][     READ_W-1:0] read_data;
+  logic            [         LTE-1:0]                  read_gnt;
+  logic            [         LTE-1:0]                  write_want;
+  logic            [         LTE-1:0][HOME_WBUF_W-1:0] write_slot;
+  logic            [         LTE-1:0][    WRITE_W-1:0] write_data;
+  logic            [         LTE-1:0]                  write_gnt;
+  logic            [         LTE-1:0]                  write_taken;
+  logic            [         LTE-1:0]                  fill_want;
+  logic            [         LTE-1:0][     FILL_W-1:0] fill_data;
+  logic            [         LTE-1:0]                  fill_gnt;
+  logic            [         LTE-1:0]                  copy_want;
+  logic            [         LTE-1:0][ HOME_LTE_W-1:0] copy_data;
+  logic            [         LTE-1:0]                  copy_gnt;
+  logic            [         LTE-1:0]                  release_want;
+  logic            [         LTE-1:0][HOME_WBUF_W-1:0] release_slot;
+  logic            [         LTE-1:0]                  release_gnt;
+  logic            [         LTE-1:0]                  release_arb;
+  logic            [         LTE-1:0]                  err_want;
+  home_err_t       [         LTE-1:0]                  err_entry;
+  logic            [         LTE-1:0]                  err_gnt;
+  logic            [         LTE-1:0]                  err_arb;
+  logic            [         LTE-1:0]                  done_want;
+  logic            [         LTE-1:0]                  txn_req;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the bound checker
+  logic            [         LTE-1:0]                  txn_busy;
+  logic            [         LTE-1:0]                  txn_outstanding;
+  // verilator lint_on UNUSEDSIGNAL
+  home_fill_cmd_t  [         LTE-1:0]                  fill_entry;
+  home_snoop_job_t [         LTE-1:0]                  snoop_entry;
+  home_sf_lookup_t [         LTE-1:0]                  lookup_entry;
+
+  // output channels
+  logic                                                update_valid;
+  update_cmd_t                                         update_out;
+  logic                                                victim_pick_valid;
+  logic                                                release_valid_q;
+  logic            [ HOME_WBUF_W-1:0]                  release_slot_q;
+  logic                                                err_valid_q;
+  home_err_t                                           err_q;
+  logic                                                evict_event_q;
+  logic                                                release_entry;
+  logic                                                err_entry_go;
+
+  always_comb begin
+    for (int i = 0; i < LTE; i++) active[i] = (qstate_q[i] != Q_IDLE);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) run_q <= 1'b0;
+    else run_q <= 1'b1;
+  end
+
+  // search ports
+  fau_home_table_cam u_req_cam (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lte_active (active),
+      .lte_line   (line_q),
+      .search_load(ingress_table_req_valid && table_ingress_req_ready),
+      .search_line(ingress_table_req.line),
+      .search_hold(req1_valid_q && !req_go),
+      .alloc_valid(alloc_rec_valid_q),
+      .alloc_lte  (alloc_rec_lte_q),
+      .alloc_line (alloc_rec_line_q),
+      .match      (req_match)
+  );
+
+  fau_home_table_cam u_ack_cam (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lte_active (active),
+      .lte_line   (line_q),
+      .search_load(ingress_table_ack_valid && table_ingress_ack_ready),
+      .search_line(ingress_table_ack.line),
+      .search_hold(1'b0),
+      .alloc_valid(alloc_rec_valid_q),
+      .alloc_lte  (alloc_rec_lte_q),
+      .alloc_line (alloc_rec_line_q),
+      .match      (ack_match)
+  );
+
+  fau_home_table_cam u_wb_cam (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lte_active (active),
+      .lte_line   (line_q),
+      .search_load(data_table_wb_valid && table_data_wb_ready),
+      .search_line(data_table_wb.line),
+      .search_hold(wb1_valid_q && !wb_go),
+      .alloc_valid(alloc_rec_valid_q),
+      .alloc_lte  (alloc_rec_lte_q),
+      .alloc_line (alloc_rec_line_q),
+      .match      (wb_match)
+  );
+
+  fau_home_table_cam u_victim_cam (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lte_active (active),
+      .lte_line   (line_q),
+      .search_load(vic0_valid),
+      .search_line(vic0.line),
+      .search_hold(1'b0),
+      .alloc_valid(alloc_rec_valid_q),
+      .alloc_lte  (alloc_rec_lte_q),
+      .alloc_line (alloc_rec_line_q),
+      .match      (vic_match)
+  );
+
+  // request stage
+  assign req_hit = req1_valid_q && (req_match != '0);
+  assign req_hit_lte = lte_index(req_match);
+  assign req_miss = req1_valid_q && (req_match == '0);
+  assign req_go = req_hit || alloc_req;
+  assign req_take = ingress_table_req_valid && table_ingress_req_ready;
+  assign append = req_hit ? (LTE'(1) << req_hit_lte) : '0;
+
+  // a request is taken only with a general entry left for it after the one in the stage
+  always_comb begin
+    table_ingress_req_ready = run_q && (move_want == '0) && (!req1_valid_q || req_go);
+    if (req_miss)
+      table_ingress_req_ready = table_ingress_req_ready && (gen_free_q >= GEN_CNT_W'(2));
+    else table_ingress_req_ready = table_ingress_req_ready && (gen_free_q != '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req1_valid_q <= 1'b0;
+      req1_q       <= '0;
+    end else begin
+      if (req_take) req1_q <= ingress_table_req;
+      if (req_take) req1_valid_q <= 1'b1;
+      else if (req_go) req1_valid_q <= 1'b0;
+    end
+  end
+
+  // CompAck stage, never stalls
+  assign table_ingress_ack_ready = run_q;
+  assign ack_err = ack1_valid_q && (ack_hit == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack1_valid_q <= 1'b0;
+      ack1_agent_q <= '0;
+      ack1_line_q  <= '0;
+    end else begin
+      ack1_valid_q <= ingress_table_ack_valid && table_ingress_ack_ready;
+      if (ingress_table_ack_valid && table_ingress_ack_ready) begin
+        ack1_agent_q <= ingress_table_ack.agent;
+        ack1_line_q  <= ingress_table_ack.line;
+      end
+    end
+  end
+
+  // write-back header stage
+  assign wb_matched = wb1_valid_q && (wb_match != '0);
+  assign wb_joined = (wb_join != '0) || (wb_keep != '0);
+  assign wb_drop = wb_matched && (wb_hold == '0) && !wb_joined && !ack_err;
+  assign wb_err = wb_drop && ingress_agent_ready[wb1_q.agent] && !ingress_sweep_mask[wb1_q.agent];
+  assign wb_go = (wb_matched && (wb_hold == '0) && (wb_joined || !ack_err)) || alloc_wb;
+  assign wb_take = wb1_valid_q && wb_go;
+  assign table_data_wb_ready = run_q && (!wb1_valid_q || wb_go);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb1_valid_q <= 1'b0;
+      wb1_q       <= '0;
+    end else begin
+      if (data_table_wb_valid && table_data_wb_ready) begin
+        wb1_valid_q <= 1'b1;
+        wb1_q       <= data_table_wb;
+      end else if (wb_go) begin
+        wb1_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // victim search: pick, compare, act
+  fau_home_table_pick #(
+      .N(LTE),
+      .W(VICTIM_W)
+  ) u_victim_pick (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .want     (victim_want),
+      .data     (victim_data),
+      .out_ready(1'b1),
+      .out_valid(victim_pick_valid),
+      .out_data (vic0),
+      .gnt      (victim_gnt)
+  );
+  assign vic0_valid = victim_pick_valid;
+  assign vic_busy   = vic1_valid_q && (vic_match != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vic1_valid_q <= 1'b0;
+      vic1_q       <= '0;
+    end else begin
+      vic1_valid_q <= vic0_valid;
+      if (vic0_valid) vic1_q <= vic0;
+    end
+  end
+  assign victim_to = vic1_valid_q ? (LTE'(1) << vic1_q.lte) : '0;
+
+  // allocation port: write-backs, then evictions, then requests, then hand-overs
+  assign gen_free = ~active & GEN_POOL;
+  assign wb_free = ~active & WB_POOL;
+  assign evict_free = ~active & EVICT_POOL;
+  assign gen_pick = lte_index(gen_free);
+  assign wb_pick = lte_index(wb_free);
+  assign evict_pick = lte_index(evict_free);
+  assign move_lte = lte_index(move_arb);
+
+  assign alloc_wb = wb1_valid_q && (wb_match == '0) && (wb_free != '0);
+  assign alloc_victim = vic1_valid_q && !vic_busy && (evict_free != '0) && !alloc_wb;
+  assign alloc_req = req_miss && (gen_free != '0) && !alloc_wb && !alloc_victim;
+  assign alloc_move = (move_want != '0) && (gen_free != '0) && !alloc_wb && !alloc_victim &&
+      !req_miss;
+  assign gen_alloc = alloc_req || alloc_move;
+
+  fau_rr_arb #(
+      .N(LTE)
+  ) u_move_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (move_want),
+      .advance(alloc_move),
+      .gnt    (move_arb)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_rec_valid_q <= 1'b0;
+      alloc_rec_lte_q   <= '0;
+      alloc_rec_line_q  <= '0;
+    end else begin
+      alloc_rec_valid_q <= alloc_wb || alloc_victim || gen_alloc;
+      if (alloc_wb) begin
+        alloc_rec_lte_q  <= wb_pick;
+        alloc_rec_line_q <= wb1_q.line;
+      end else if (alloc_victim) begin
+        alloc_rec_lte_q  <= evict_pick;
+        alloc_rec_line_q <= vic1_q.line;
+      end else if (alloc_req) begin
+        alloc_rec_lte_q  <= gen_pick;
+        alloc_rec_line_q <= req1_q.line;
+      end else if (alloc_move) begin
+        alloc_rec_lte_q  <= gen_pick;
+        alloc_rec_line_q <= line_q[move_lte];
+      end
+    end
+  end
+
+  // end of transactions, one per cycle
+  fau_rr_arb #(
+      .N(LTE)
+  ) u_finish_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (done_want),
+      .advance(1'b1),
+      .gnt    (finish_gnt)
+  );
+  assign finish_valid = (done_want != '0);
+  assign finish_lte = lte_index(finish_gnt);
+  assign finish_more = (tail_q[finish_lte] != head_q[finish_lte]) || append[finish_lte];
+  assign finish_next = (tail_q[finish_lte] != head_q[finish_lte]) ? next_q[head_q[finish_lte]] :
+      req1_q.entry;
+  assign gen_retire = finish_valid && GEN_POOL[finish_lte] &&
+      (txn_req[finish_lte] ? !finish_more : !(head_valid_q[finish_lte] || append[finish_lte]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rb_free_valid_q <= 1'b0;
+      rb_free_entry_q <= '0;
+    end else begin
+      rb_free_valid_q <= finish_valid && txn_req[finish_lte];
+      if (finish_valid) rb_free_entry_q <= head_q[finish_lte];
+    end
+  end
+  assign table_ingress_rb_free_valid = rb_free_valid_q;
+  assign table_ingress_rb_free_entry = rb_free_entry_q;
+
+  // head load through the request buffer read port
+  always_comb begin
+    for (int i = 0; i < LTE; i++) head_want[i] = (qstate_q[i] == Q_HEAD);
+    for (int i = 0; i < LTE; i++) move_want[i] = (qstate_q[i] == Q_MOVE);
+  end
+
+  fau_rr_arb #(
+      .N(LTE)
+  ) u_head_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (head_want),
+      .advance(1'b1),
+      .gnt    (head_gnt)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_rd_valid_q <= 1'b0;
+      head_rd_lte_q   <= '0;
+      head_rd_entry_q <= '0;
+    end else begin
+      head_rd_valid_q <= (head_want != '0);
+      if (head_want != '0) begin
+        head_rd_lte_q   <= lte_index(head_gnt);
+        head_rd_entry_q <= head_q[lte_index(head_gnt)];
+      end
+    end
+  end
+  assign table_ingress_rb_rd_entry = head_rd_entry_q;
+
+  // transaction starts
+  always_comb begin
+    start_req = '0;
+    start_wb = '0;
+    start_evict = '0;
+    if (head_rd_valid_q) start_req[head_rd_lte_q] = 1'b1;
+    if (alloc_req) start_req[gen_pick] = 1'b1;
+    if (alloc_wb) start_wb[wb_pick] = 1'b1;
+    if (alloc_victim) start_evict[evict_pick] = 1'b1;
+  end
+
+  // queue state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < LTE; i++) qstate_q[i] <= Q_IDLE;
+      line_q       <= '0;
+      head_valid_q <= '0;
+      head_q       <= '0;
+      tail_q       <= '0;
+      next_q       <= '0;
+      gen_free_q   <= GEN_CNT_W'(HOME_LTE_GEN);
+    end else begin
+      // append behind the tail
+      if (req_hit) begin
+        if (head_valid_q[req_hit_lte]) begin
+          next_q[tail_q[req_hit_lte]] <= req1_q.entry;
+        end else begin
+          head_q[req_hit_lte]       <= req1_q.entry;
+          head_valid_q[req_hit_lte] <= 1'b1;
+        end
+        tail_q[req_hit_lte] <= req1_q.entry;
+      end
+
+      // finish: next request, hand-over or retire
+      if (finish_valid) begin
+        if (txn_req[finish_lte]) begin
+          if (finish_more) begin
+            head_q[finish_lte]   <= finish_next;
+            qstate_q[finish_lte] <= Q_HEAD;
+          end else begin
+            head_valid_q[finish_lte] <= 1'b0;
+            qstate_q[finish_lte]     <= Q_IDLE;
+          end
+        end else if (head_valid_q[finish_lte] || append[finish_lte]) begin
+          qstate_q[finish_lte] <= Q_MOVE;
+        end else begin
+          qstate_q[finish_lte] <= Q_IDLE;
+        end
+      end
+
+      if (head_want != '0) qstate_q[lte_index(head_gnt)] <= Q_HEADRD;
+      if (head_rd_valid_q) qstate_q[head_rd_lte_q] <= Q_TXN;
+
+      // new lines
+      if (alloc_req) begin
+        qstate_q[gen_pick]     <= Q_TXN;
+        line_q[gen_pick]       <= req1_q.line;
+        head_q[gen_pick]       <= req1_q.entry;
+        tail_q[gen_pick]       <= req1_q.entry;
+        head_valid_q[gen_pick] <= 1'b1;
+      end
+      if (alloc_wb) begin
+        qstate_q[wb_pick]     <= Q_TXN;
+        line_q[wb_pick]       <= wb1_q.line;
+        head_valid_q[wb_pick] <= 1'b0;
+      end
+      if (alloc_victim) begin
+        qstate_q[evict_pick]     <= Q_TXN;
+        line_q[evict_pick]       <= vic1_q.line;
+        head_valid_q[evict_pick] <= 1'b0;
+      end
+
+      // a reserved entry hands its queue to a general entry
+      if (alloc_move) begin
+        qstate_q[gen_pick]     <= Q_HEAD;
+        line_q[gen_pick]       <= line_q[move_lte];
+        head_q[gen_pick]       <= head_valid_q[move_lte] ? head_q[move_lte] : req1_q.entry;
+        tail_q[gen_pick]       <= append[move_lte] ? req1_q.entry : tail_q[move_lte];
+        head_valid_q[gen_pick] <= 1'b1;
+        qstate_q[move_lte]     <= Q_IDLE;
+        head_valid_q[move_lte] <= 1'b0;
+      end
+
+      if (gen_alloc != gen_retire) gen_free_q <= gen_alloc ? gen_free_q - 1'b1 : gen_free_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LTE; i++) queue_more[i] = head_valid_q[i] && (tail_q[i] != head_q[i]);
+  end
+
+  // transactions
+  for (genvar i = 0; i < LTE; i++) begin : g_txn
+    logic write_fire;
+
+    assign write_fire = table_mem_write_valid && mem_table_write_ready &&
+        (table_mem_write.lte == HOME_LTE_W'(i));
+    assign update_taken[i] = table_sf_update_valid && sf_table_update_ready &&
+        (update_out.lte == HOME_LTE_W'(i));
+    assign way_free[i] = table_sf_update_valid && sf_table_update_ready && update_out.evict &&
+        (update_out.update.lte == HOME_LTE_W'(i));
+    assign write_taken[i] = write_fire;
+
+    fau_home_table_txn #(
+        .INDEX(i)
+    ) u_txn (
+        .clk(clk),
+        .rst_n(rst_n),
+        .agent_ready(ingress_agent_ready),
+        .sweep_mask(ingress_sweep_mask),
+        .line(line_q[i]),
+        .queue_more(queue_more[i]),
+        .start_req(start_req[i]),
+        .start_req_info   ((head_rd_valid_q && head_rd_lte_q == HOME_LTE_W'(i)) ?
+                           ingress_table_rb_rd : req1_q.req),
+        .start_wb(start_wb[i]),
+        .start_wb_hdr(wb1_q),
+        .start_evict(start_evict[i]),
+        .start_evict_entry(vic1_q.entry),
+        .start_evict_owner(vic1_q.lte),
+        .start_evict_way(vic1_q.way),
+        .lookup_want(lookup_want[i]),
+        .lookup(lookup_entry[i]),
+        .lookup_gnt(lookup_gnt[i]),
+        .result_valid(sf_table_result_valid && (sf_table_result.lte == HOME_LTE_W'(i))),
+        .result(sf_table_result),
+        .update_want(update_want[i]),
+        .update(update_entry[i]),
+        .update_evict(update_evict[i]),
+        .update_gnt(update_gnt[i]),
+        .update_taken(update_taken[i]),
+        .victim_want(victim_want[i]),
+        .victim_line(victim_line[i]),
+        .victim_entry(victim_entry[i]),
+        .victim_way(victim_way[i]),
+        .victim_gnt(victim_gnt[i]),
+        .victim_busy(victim_to[i] && vic_busy),
+        .victim_started(victim_to[i] && alloc_victim),
+        .victim_retry(victim_to[i] && !vic_busy && !alloc_victim),
+        .way_free(way_free[i]),
+        .snoop_want(snoop_want[i]),
+        .snoop_job(snoop_entry[i]),
+        .snoop_gnt(snoop_gnt[i]),
+        .snoop_done_valid(snoop_table_done_valid && (snoop_table_done.lte == HOME_LTE_W'(i))),
+        .snoop_done(snoop_table_done),
+        .read_want(read_want[i]),
+        .read_gnt(read_gnt[i]),
+        .read_done(mem_table_read_done_valid && (mem_table_read_done_lte == HOME_LTE_W'(i))),
+        .write_want(write_want[i]),
+        .write_slot(write_slot[i]),
+        .write_gnt(write_gnt[i]),
+        .write_taken(write_taken[i]),
+        .fill_want(fill_want[i]),
+        .fill(fill_entry[i]),
+        .fill_gnt(fill_gnt[i]),
+        .fill_done_valid  (data_table_fill_done_valid && (data_table_fill_done.lte == HOME_LTE_W'(i))),
+        .fill_dropped(data_table_fill_done.dropped),
+        .copy_want(copy_want[i]),
+        .copy_gnt(copy_gnt[i]),
+        .copy_done_valid  (data_table_copy_done_valid && (data_table_copy_done.lte == HOME_LTE_W'(i))),
+        .copy_slot(data_table_copy_done.slot),
+        .release_want(release_want[i]),
+        .release_slot(release_slot[i]),
+        .release_gnt(release_gnt[i]),
+        .wb_match(wb1_valid_q && wb_match[i]),
+        .wb_hdr(wb1_q),
+        .wb_take(wb_take),
+        .wb_join(wb_join[i]),
+        .wb_keep(wb_keep[i]),
+        .wb_hold(wb_hold[i]),
+        .ack_match(ack1_valid_q && ack_match[i]),
+        .ack_agent(ack1_agent_q),
+        .ack_hit(ack_hit[i]),
+        .err_want(err_want[i]),
+        .err(err_entry[i]),
+        .err_gnt(err_gnt[i]),
+        .done_want(done_want[i]),
+        .finish_gnt(finish_gnt[i]),
+        .busy(txn_busy[i]),
+        .is_req(txn_req[i]),
+        .outstanding(txn_outstanding[i])
+    );
+
+    assign lookup_data[i] = lookup_entry[i];
+    assign update_data[i] = {HOME_LTE_W'(i), update_evict[i], update_entry[i]};
+    assign victim_data[i] = {HOME_LTE_W'(i), victim_line[i], victim_entry[i], victim_way[i]};
+    assign snoop_data[i]  = snoop_entry[i];
+    assign read_data[i]   = {HOME_LTE_W'(i), line_q[i]};
+    assign write_data[i]  = {HOME_LTE_W'(i), line_q[i], write_slot[i]};
+    assign fill_data[i]   = fill_entry[i];
+    assign copy_data[i]   = HOME_LTE_W'(i);
+  end
+
+  // command channels
+  fau_home_table_pick #(
+      .N(LTE),
+      .W(LOOKUP_W)
+  ) u_lookup_pick (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .want     (lookup_want),
+      .data     (lookup_data),
+      .out_ready(sf_table_lookup_ready),
+      .out_valid(table_sf_lookup_valid),
+      .out_data (table_sf_lookup),
+      .gnt      (lookup_gnt)
+  );
+
+  fau_home_table_pick #(
+      .N(LTE),
+      .W(UPDATE_W)
+  ) u_update_pick (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .want     (update_want),
+      .data     (update_data),
+      .out_ready(sf_table_update_ready),
+      .out_valid(update_valid),
+      .out_data (update_out),
+      .gnt      (update_gnt)
+  );
+  assign table_sf_update_valid = update_valid;
+  assign table_sf_update = update_out.update;
+
+  fau_home_table_pick #(
+      .N(LTE),
+      .W(SNOOP_W)
+  ) u_snoop_pick (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .want     (snoop_want),
+      .data     (snoop_data),
+      .out_ready(snoop_table_job_ready),
+      .out_valid(table_snoop_job_valid),
+      .out_data (table_snoop_job),
+      .gnt      (snoop_gnt)
+  );
+
+  fau_home_table_pick #(
+      .N(LTE),
+      .W(READ_W)
+  ) u_read_pick (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .want     (read_want),
+      .data     (read_data),
+      .out_ready(mem_table_read_ready),
+      .out_valid(table_mem_read_valid),
+      .out_data (table_mem_read),
+      .gnt      (read_gnt)
+  );
+
+  fau_home_table_pick #(
+      .N(LTE),
+      .W(WRITE_W)
+  ) u_write_pick (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .want     (write_want),
+      .data     (write_data),
+      .out_ready(mem_table_write_ready),
+      .out_valid(table_mem_write_valid),
+      .out_data (table_mem_write),
+      .gnt      (write_gnt)
+  );
+
+  fau_home_table_pick #(
+      .N(LTE),
+      .W(FILL_W)
+  ) u_fill_pick (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .want     (fill_want),
+      .data     (fill_data),
+      .out_ready(data_table_fill_ready),
+      .out_valid(table_data_fill_valid),
+      .out_data (table_data_fill),
+      .gnt      (fill_gnt)
+  );
+
+  fau_home_table_pick #(
+      .N(LTE),
+      .W(HOME_LTE_W)
+  ) u_copy_pick (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .want     (copy_want),
+      .data     (copy_data),
+      .out_ready(data_table_copy_ready),
+      .out_valid(table_data_copy_valid),
+      .out_data (table_data_copy_lte),
+      .gnt      (copy_gnt)
+  );
+
+  // slot releases: a refused write-back header goes first
+  assign release_entry = !wb_drop;
+
+  fau_rr_arb #(
+      .N(LTE)
+  ) u_release_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (release_want),
+      .advance(release_entry),
+      .gnt    (release_arb)
+  );
+  assign release_gnt = release_entry ? release_arb : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+      release_slot_q  <= '0;
+    end else begin
+      release_valid_q <= wb_drop || (release_want != '0);
+      if (wb_drop) release_slot_q <= wb1_q.slot;
+      else if (release_want != '0) release_slot_q <= release_slot[lte_index(release_arb)];
+    end
+  end
+  assign table_data_release_valid = release_valid_q;
+  assign table_data_release_slot = release_slot_q;
+
+  // errors: CompAck, then write-back header, then transactions
+  assign err_entry_go = !ack_err && !wb_err;
+
+  fau_rr_arb #(
+      .N(LTE)
+  ) u_err_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (err_want),
+      .advance(err_entry_go),
+      .gnt    (err_arb)
+  );
+  assign err_gnt = err_entry_go ? err_arb : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+      err_q       <= '0;
+    end else begin
+      err_valid_q <= ack_err || wb_err || (err_want != '0);
+      if (ack_err) begin
+        err_q.code  <= HOME_ERR_ACK;
+        err_q.agent <= ack1_agent_q;
+        err_q.aux   <= '0;
+        err_q.line  <= ack1_line_q;
+      end else if (wb_err) begin
+        err_q.code  <= HOME_ERR_WB_OWNER;
+        err_q.agent <= wb1_q.agent;
+        err_q.aux   <= '0;
+        err_q.line  <= wb1_q.line;
+      end else if (err_want != '0) begin
+        err_q <= err_entry[lte_index(err_arb)];
+      end
+    end
+  end
+  assign table_regs_err_valid = err_valid_q;
+  assign table_regs_err = err_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) evict_event_q <= 1'b0;
+    else evict_event_q <= alloc_victim;
+  end
+  assign table_regs_evict_event = evict_event_q;
+
+endmodule
