@@ -1,0 +1,448 @@
+module fau_home_snoop
+  import fau_home_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic home_ready,
+
+    // jobs from the line table
+    input  logic             table_snoop_job_valid,
+    input  home_snoop_job_t  table_snoop_job,
+    output logic             snoop_table_job_ready,
+    output logic             snoop_table_done_valid,
+    output home_snoop_done_t snoop_table_done,
+
+    // snoop channel
+    output logic                        home_agent_snp_valid,
+    output home_snp_t                   home_agent_snp,
+    input  logic      [HOME_AGENTS-1:0] agent_home_snp_ready,
+
+    // snoop response channel
+    input  logic         agent_home_snprsp_valid,
+    input  home_snprsp_t agent_home_snprsp,
+    output logic         home_agent_snprsp_ready,
+
+    // hit data to the fill buffer
+    output logic          snoop_data_beat_valid,
+    output home_fb_beat_t snoop_data_beat,
+    input  logic          data_snoop_beat_ready,
+
+    input logic [HOME_AGENTS-1:0] ingress_agent_ready,
+
+    output logic      snoop_regs_err_valid,
+    output home_err_t snoop_regs_err,
+    output logic      snoop_regs_snoop_event
+);
+
+  localparam int unsigned RSP_DEPTH = 2;
+
+  // job state per line table entry
+  logic             [     HOME_LTE-1:0]                  job_valid_q;
+  home_snp_kind_e                                        job_kind_q       [HOME_LTE];
+  logic             [  HOME_LINE_W-1:0]                  job_line_q       [HOME_LTE];
+  logic             [     HOME_LTE-1:0][HOME_AGENTS-1:0] pending_q;
+  logic             [     HOME_LTE-1:0][HOME_AGENTS-1:0] outstanding_q;
+  logic             [     HOME_LTE-1:0][HOME_AGENTS-1:0] pending_d;
+  logic             [     HOME_LTE-1:0][HOME_AGENTS-1:0] outstanding_d;
+  logic             [     HOME_LTE-1:0]                  hit_q;
+  logic             [     HOME_LTE-1:0]                  kept_q;
+  logic             [     HOME_LTE-1:0]                  lost_q;
+  logic             [     HOME_LTE-1:0]                  hit_d;
+  logic             [     HOME_LTE-1:0]                  kept_d;
+  logic             [     HOME_LTE-1:0]                  lost_d;
+  logic             [     HOME_LTE-1:0]                  entry_update;
+  logic                                                  job_take;
+
+  // issue pipeline
+  logic             [  HOME_AGENTS-1:0]                  snp_ready_q;
+  logic             [     HOME_LTE-1:0]                  job_sendable;
+  logic             [     HOME_LTE-1:0]                  job_gnt;
+  logic                                                  pick_valid_q;
+  logic             [   HOME_LTE_W-1:0]                  pick_lte_q;
+  logic             [   HOME_LTE_W-1:0]                  pick_lte;
+  logic             [  HOME_AGENTS-1:0]                  agent_candidates;
+  logic                                                  agent_found;
+  logic             [ HOME_AGENT_W-1:0]                  agent_pick;
+  logic                                                  snp_valid_q;
+  home_snp_t                                             snp_q;
+  logic             [   HOME_LTE_W-1:0]                  snp_lte;
+  logic                                                  snp_take;
+  logic                                                  snoop_event_q;
+
+  // response checks
+  logic                                                  rsp_push_ready;
+  logic                                                  rsp_pop_valid;
+  logic                                                  rsp_pop_ready;
+  home_snprsp_t                                          rsp;
+  logic                                                  rsp_take;
+  logic             [   HOME_LTE_W-1:0]                  rsp_lte;
+  logic                                                  rsp_live;
+  logic                                                  rsp_id_ok;
+  logic                                                  rsp_agent_ok;
+  logic                                                  rsp_continues;
+  logic                                                  rsp_good;
+  logic                                                  rsp_to_data;
+  logic                                                  answer;
+  logic             [   HOME_LTE_W-1:0]                  answer_lte;
+  logic                                                  answer_hit;
+  logic                                                  answer_kept;
+
+  // hit whose beat 1 is expected next
+  logic                                                  open_q;
+  logic                                                  open_good_q;
+  logic             [ HOME_AGENT_W-1:0]                  open_agent_q;
+  logic             [HOME_SNP_ID_W-1:0]                  open_id_q;
+  logic                                                  open_kept_q;
+  logic                                                  open_set;
+  logic                                                  open_clear;
+  logic                                                  open_lost;
+
+  // hit data register
+  logic                                                  beat_valid_q;
+  home_fb_beat_t                                         beat_q;
+  logic                                                  beat_out_ready;
+
+  // errors
+  logic                                                  open_err;
+  logic                                                  rsp_err;
+  home_err_e                                             rsp_err_code;
+  home_err_t                                             open_err_info;
+  home_err_t                                             rsp_err_info;
+  logic                                                  err_valid_q;
+  home_err_t                                             err_q;
+  logic                                                  spare_valid_q;
+  home_err_t                                             spare_q;
+
+  // done reports
+  logic             [     HOME_LTE-1:0]                  done_due;
+  logic             [     HOME_LTE-1:0]                  done_gnt;
+  logic             [   HOME_LTE_W-1:0]                  done_lte;
+  logic                                                  done_valid_q;
+  home_snoop_done_t                                      done_q;
+
+  function automatic logic [HOME_LTE_W-1:0] lte_index(logic [HOME_LTE-1:0] onehot);
+    logic [HOME_LTE_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < HOME_LTE; i++) begin
+      if (onehot[i]) index = index | HOME_LTE_W'(i);
+    end
+    return index;
+  endfunction
+
+  // jobs
+  assign snoop_table_job_ready = 1'b1;
+  assign job_take = table_snoop_job_valid && snoop_table_job_ready;
+
+  always_ff @(posedge clk) begin
+    if (job_take) begin
+      job_kind_q[table_snoop_job.lte] <= table_snoop_job.kind;
+      job_line_q[table_snoop_job.lte] <= table_snoop_job.line;
+    end
+  end
+
+  // pick a job with a target whose queue was ready last cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snp_ready_q <= '0;
+    else snp_ready_q <= agent_home_snp_ready;
+  end
+
+  always_comb begin
+    for (int j = 0; j < HOME_LTE; j++) begin
+      job_sendable[j] = job_valid_q[j] && ((pending_q[j] & snp_ready_q & ingress_agent_ready) != '0);
+    end
+  end
+
+  fau_rr_arb #(
+      .N(HOME_LTE)
+  ) u_job_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (job_sendable),
+      .advance(1'b1),
+      .gnt    (job_gnt)
+  );
+
+  assign pick_lte = lte_index(job_gnt);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_lte_q   <= '0;
+    end else begin
+      pick_valid_q <= home_ready && (job_sendable != '0);
+      if (job_sendable != '0) pick_lte_q <= pick_lte;
+    end
+  end
+
+  // pick an agent of that job, skipping the one on the channel now
+  assign snp_lte = snp_q.id[HOME_LTE_W-1:0];
+
+  always_comb begin
+    agent_candidates = pending_q[pick_lte_q] & agent_home_snp_ready & ingress_agent_ready;
+    if (snp_valid_q && (snp_lte == pick_lte_q)) agent_candidates[snp_q.agent] = 1'b0;
+    if (!pick_valid_q) agent_candidates = '0;
+    agent_found = (agent_candidates != '0);
+    agent_pick  = '0;
+    for (int a = HOME_AGENTS - 1; a >= 0; a--) begin
+      if (agent_candidates[a]) agent_pick = HOME_AGENT_W'(a);
+    end
+  end
+
+  // a snoop is shown for one cycle and stays pending if it is not taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_valid_q   <= 1'b0;
+      snoop_event_q <= 1'b0;
+    end else begin
+      snp_valid_q   <= agent_found;
+      snoop_event_q <= snp_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (agent_found) begin
+      snp_q.agent <= agent_pick;
+      snp_q.id    <= HOME_SNP_ID_W'(pick_lte_q);
+      snp_q.kind  <= job_kind_q[pick_lte_q];
+      snp_q.line  <= job_line_q[pick_lte_q];
+    end
+  end
+
+  assign home_agent_snp_valid   = snp_valid_q && home_ready && ingress_agent_ready[snp_q.agent];
+  assign home_agent_snp         = snp_q;
+  assign snp_take               = home_agent_snp_valid && agent_home_snp_ready[snp_q.agent];
+  assign snoop_regs_snoop_event = snoop_event_q;
+
+  // response intake
+  fau_fifo #(
+      .DEPTH(RSP_DEPTH),
+      .WIDTH($bits(home_snprsp_t))
+  ) u_rsp_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(agent_home_snprsp_valid && home_ready),
+      .push_ready(rsp_push_ready),
+      .push_data (agent_home_snprsp),
+      .pop_valid (rsp_pop_valid),
+      .pop_ready (rsp_pop_ready),
+      .pop_data  (rsp),
+      // verilator lint_off PINCONNECTEMPTY
+      .count     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign home_agent_snprsp_ready = home_ready && rsp_push_ready;
+
+  // response checks
+  assign rsp_lte = rsp.id[HOME_LTE_W-1:0];
+  assign rsp_live = ingress_agent_ready[rsp.agent];
+  assign rsp_id_ok = (int'(rsp.id) < HOME_LTE) && (outstanding_q[rsp_lte] != '0);
+  assign rsp_agent_ok = outstanding_q[rsp_lte][rsp.agent];
+  assign rsp_continues = open_q && rsp.hit && rsp.beat && (rsp.agent == open_agent_q)
+      && (rsp.id == open_id_q);
+  assign rsp_good = rsp_id_ok && rsp_agent_ok && !rsp.beat;
+
+  always_comb begin
+    rsp_err_code = HOME_ERR_NONE;
+    if (!rsp_id_ok) rsp_err_code = HOME_ERR_SNP_ID;
+    else if (!rsp_agent_ok) rsp_err_code = HOME_ERR_SNP_AGENT;
+    else if (rsp.beat) rsp_err_code = HOME_ERR_SNP_BEAT;
+  end
+
+  assign rsp_to_data = rsp_pop_valid && rsp_live && rsp.hit &&
+      (rsp_continues ? open_good_q : rsp_good);
+  assign beat_out_ready = !beat_valid_q || data_snoop_beat_ready;
+  assign rsp_pop_ready = !rsp_to_data || beat_out_ready;
+  assign rsp_take = rsp_pop_valid && rsp_pop_ready;
+
+  // beats from an agent that has since been reset are dropped quietly
+  assign open_err = rsp_take && rsp_live && !rsp_continues && open_q && open_good_q;
+  assign rsp_err = rsp_take && rsp_live && !rsp_continues && !rsp_good;
+
+  assign answer = rsp_take && rsp_live && (rsp_continues ? open_good_q : (rsp_good && !rsp.hit));
+  assign answer_lte = rsp_continues ? open_id_q[HOME_LTE_W-1:0] : rsp_lte;
+  assign answer_hit = rsp_continues;
+  assign answer_kept = rsp_continues && open_kept_q;
+
+  // a bad hit is also opened, so that its beat 1 is dropped without a second log entry
+  assign open_set = rsp_take && rsp_live && !rsp_continues && rsp.hit && !rsp.beat;
+  assign open_lost = open_q && !ingress_agent_ready[open_agent_q];
+  assign open_clear = (rsp_take && rsp_live) || open_lost;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q      <= 1'b0;
+      open_good_q <= 1'b0;
+    end else if (open_set || open_clear) begin
+      open_q      <= open_set;
+      open_good_q <= open_set && rsp_good;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (open_set) begin
+      open_agent_q <= rsp.agent;
+      open_id_q    <= rsp.id;
+      open_kept_q  <= rsp.kept;
+    end
+  end
+
+  // hit data register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) beat_valid_q <= 1'b0;
+    else if (beat_out_ready) beat_valid_q <= rsp_take && rsp_to_data;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_take && rsp_to_data) begin
+      beat_q.lte  <= rsp_continues ? open_id_q[HOME_LTE_W-1:0] : rsp_lte;
+      beat_q.beat <= rsp.beat;
+      beat_q.data <= rsp.data;
+    end
+  end
+
+  assign snoop_data_beat_valid = beat_valid_q;
+  assign snoop_data_beat       = beat_q;
+
+  // target bookkeeping
+  always_comb begin
+    for (int j = 0; j < HOME_LTE; j++) begin
+      pending_d[j]     = pending_q[j];
+      outstanding_d[j] = outstanding_q[j];
+      hit_d[j]         = hit_q[j];
+      kept_d[j]        = kept_q[j];
+      lost_d[j]        = lost_q[j];
+
+      if (job_take && (table_snoop_job.lte == HOME_LTE_W'(j))) begin
+        pending_d[j]     = table_snoop_job.targets;
+        outstanding_d[j] = '0;
+        hit_d[j]         = 1'b0;
+        kept_d[j]        = 1'b0;
+        lost_d[j]        = 1'b0;
+      end
+
+      if (snp_take && (snp_lte == HOME_LTE_W'(j))) begin
+        pending_d[j][snp_q.agent]     = 1'b0;
+        outstanding_d[j][snp_q.agent] = 1'b1;
+      end
+
+      if (answer && (answer_lte == HOME_LTE_W'(j))) begin
+        outstanding_d[j][rsp.agent] = 1'b0;
+        hit_d[j] = hit_q[j] || answer_hit;
+        kept_d[j] = kept_q[j] || (answer_kept && (job_kind_q[j] == HOME_SNP_SHARE));
+      end
+
+      // targets of a reset agent count as answered with a miss
+      if (((pending_d[j] | outstanding_d[j]) & ~ingress_agent_ready) != '0) lost_d[j] = 1'b1;
+      pending_d[j] = pending_d[j] & ingress_agent_ready;
+      outstanding_d[j] = outstanding_d[j] & ingress_agent_ready;
+
+      entry_update[j] = (pending_d[j] != pending_q[j]) || (outstanding_d[j] != outstanding_q[j])
+          || (hit_d[j] != hit_q[j]) || (kept_d[j] != kept_q[j]) || (lost_d[j] != lost_q[j]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q     <= '0;
+      outstanding_q <= '0;
+      hit_q         <= '0;
+      kept_q        <= '0;
+      lost_q        <= '0;
+    end else begin
+      for (int j = 0; j < HOME_LTE; j++) begin
+        if (entry_update[j]) begin
+          pending_q[j]     <= pending_d[j];
+          outstanding_q[j] <= outstanding_d[j];
+          hit_q[j]         <= hit_d[j];
+          kept_q[j]        <= kept_d[j];
+          lost_q[j]        <= lost_d[j];
+        end
+      end
+    end
+  end
+
+  // done once every target has answered and the hit data has left
+  always_comb begin
+    for (int j = 0; j < HOME_LTE; j++) begin
+      done_due[j] = job_valid_q[j] && (pending_q[j] == '0) && (outstanding_q[j] == '0)
+          && !(beat_valid_q && (beat_q.lte == HOME_LTE_W'(j)));
+    end
+  end
+
+  fau_rr_arb #(
+      .N(HOME_LTE)
+  ) u_done_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (done_due),
+      .advance(1'b1),
+      .gnt    (done_gnt)
+  );
+
+  assign done_lte = lte_index(done_gnt);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_valid_q <= '0;
+    end else if (job_take || (done_due != '0)) begin
+      job_valid_q <= (job_valid_q & ~done_gnt)
+          | (job_take ? HOME_LTE'(1) << table_snoop_job.lte : '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) done_valid_q <= 1'b0;
+    else done_valid_q <= (done_due != '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_due != '0) begin
+      done_q.lte  <= done_lte;
+      done_q.hit  <= hit_q[done_lte];
+      done_q.kept <= kept_q[done_lte];
+      done_q.lost <= lost_q[done_lte];
+    end
+  end
+
+  assign snoop_table_done_valid = done_valid_q;
+  assign snoop_table_done       = done_q;
+
+  // errors, at most two a cycle and never two in a row
+  always_comb begin
+    open_err_info.code  = HOME_ERR_SNP_BEAT;
+    open_err_info.agent = open_agent_q;
+    open_err_info.aux   = 8'(open_id_q);
+    open_err_info.line  = '0;
+    rsp_err_info.code   = rsp_err_code;
+    rsp_err_info.agent  = rsp.agent;
+    rsp_err_info.aux    = 8'(rsp.id);
+    rsp_err_info.line   = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q   <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else begin
+      err_valid_q   <= spare_valid_q || open_err || rsp_err;
+      spare_valid_q <= spare_valid_q ? (open_err || rsp_err) : (open_err && rsp_err);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (spare_valid_q) begin
+      err_q <= spare_q;
+      if (open_err) spare_q <= open_err_info;
+      else if (rsp_err) spare_q <= rsp_err_info;
+    end else begin
+      if (open_err) err_q <= open_err_info;
+      else if (rsp_err) err_q <= rsp_err_info;
+      if (open_err && rsp_err) spare_q <= rsp_err_info;
+    end
+  end
+
+  assign snoop_regs_err_valid = err_valid_q;
+  assign snoop_regs_err       = err_q;
+
+endmodule
