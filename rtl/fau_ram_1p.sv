@@ -27,6 +27,15 @@ module fau_ram_1p #(
         .wd_in (wdata),
         .rd_out(rdata)
     );
+  end else if (DEPTH <= 128 && WIDTH == 64) begin : g_128x64
+    fakeram7_128x64 u_macro (
+        .clk   (clk),
+        .ce_in (ce),
+        .we_in (we),
+        .addr_in($clog2(128)'(addr)),
+        .wd_in (wdata),
+        .rd_out(rdata)
+    );
   end else if (DEPTH <= 256 && WIDTH == 32) begin : g_256x32
     fakeram7_256x32 u_macro (
         .clk   (clk),

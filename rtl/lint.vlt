@@ -5,3 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*/fau_pkg.sv"
 lint_off -rule SYNCASYNCNET -file "*/fau_reset_sync.sv"
 // the line slicing helpers take a whole line address and return one field of it
 lint_off -rule UNUSEDSIGNAL -file "*/fau_pkg.sv" -match "*function variable*"
+// the home package's sizes and line slicing helpers, as for the FAU's package
+lint_off -rule UNUSEDPARAM -file "*/fau_home_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/fau_home_pkg.sv" -match "*function variable*"

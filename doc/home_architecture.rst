@@ -1,0 +1,215 @@
+Gersau-FAU home node microarchitecture
+======================================
+
+The home node is built from seven units around a line table. Every unit
+connects to the others through the channels of ``rtl/fau_home_top.sv``, whose
+types are in ``rtl/fau_home_pkg.sv``. The behaviour at the ports is specified
+in ``doc/home_interface.rst``.
+
+==========  =====================  ==========================================================
+Unit        Module                 Job
+==========  =====================  ==========================================================
+Ingress     ``fau_home_ingress``   request channel, checks, request buffer, CompAck intake,
+                                   write-back beat checks, agent ready and sweep tracking
+Line table  ``fau_home_table``     CAM over active lines, per-line queues, one transaction per
+                                   active line and every decision it takes
+Snoop       ``fau_home_sf``        tag, state and vector arrays, lookup and update pipeline,
+filter                             claims, way and victim choice, pseudo-LRU, sweep, clearing
+Snoop       ``fau_home_snoop``     snoop fan-out, one snoop per cycle, response checks and
+engine                             counting, hit data to the fill buffer
+Data path   ``fau_home_data``      fill buffer, write buffer, fill sender, copy engine
+Memory      ``fau_home_mem``       read and write queues, 32 tracked writes, read-after-write
+interface                          order, read data to the fill buffer
+Registers   ``fau_home_regs``      APB4 register file, error log, interrupt, counters, and
+                                   ``fau_home_ready_ctrl`` for the reset and ``home_ready``
+==========  =====================  ==========================================================
+
+Sizes
+-----
+
+================================  =============  ===============================================
+Item                              Size           Implemented as
+================================  =============  ===============================================
+request buffer                    128            flops in ingress, links in the line table
+line table                        64 entries     flops: 0 to 43 general, 44 to 55 write-back
+                                                 pool, 56 to 63 eviction pool
+snoop filter                      512 x 8 ways   per bank and way one ``fau_ram_1p`` of 128
+                                                 rows of tag and state and one of 128 rows of
+                                                 presence vector (``fakeram7_128x64``), four
+                                                 banks by the low two bits of the set
+pseudo-LRU                        7 bits a set   flops
+fill buffer                       64 lines       ``fau_ram_1r1w``, one line per line table
+                                                 entry, row ``{lte, beat}``
+write buffer                      16 lines       ``fau_ram_1r1w``, row ``{slot, beat}``
+tracked memory writes             32             flops with their line addresses
+error log                         8 entries      flops
+================================  =============  ===============================================
+
+The reduced build (``FAU_REDUCED``) has 16 requests, 16 line table entries
+(8 general, 4 write-back, 4 eviction), 16 snoop filter sets, 4 write buffer
+lines and 8 tracked writes.
+
+Internal channels
+-----------------
+
+Internal valid/ready channels follow the external rule: a transfer happens
+when both are high and a valid transfer stays unchanged until taken. A ready
+never depends on the valid of its own channel. Channels named ``*_done`` and
+``*_result``, the release channels and the request buffer read port have no
+ready and are taken in the cycle they are valid.
+
+The request buffer read port (``table_ingress_rb_rd_entry`` to
+``ingress_table_rb_rd``) is combinational and reads the entry written by an
+earlier cycle.
+
+Requests and per-line queues
+----------------------------
+
+Ingress accepts a request when a request buffer entry is free, the table can
+take it (``table_ingress_req_ready``), ``home_ready`` is high and the
+requesting agent is ready and not in ``ingress_sweep_mask``. A reserved
+opcode or a request from a not-ready agent is taken, logged and dropped. An
+accepted request is written to its buffer entry and passed to the table in the
+same cycle.
+
+The table compares the line with every active entry. On a hit the request is
+linked behind the tail of that entry's queue (a next pointer per request
+buffer entry, kept in the table). On a miss it takes a free general entry,
+which the ready guarantees. An entry of any pool can hold a queue. When the
+transaction of a write-back or eviction entry ends and requests wait behind
+it, the queue moves to a free general entry, and the reserved entry frees.
+The request at the head of a queue starts its transaction once the previous
+one of the line has ended. When the queue is empty the entry retires. A
+request's buffer entry is freed (``table_ingress_rb_free``) when its
+transaction ends.
+
+CompAcks and write-back headers are compared with the active lines by CAM
+ports of their own. A snoop filter victim is compared too, to find a victim
+whose line became active after the victim was chosen.
+
+Transactions
+------------
+
+A transaction of a request goes through these steps. Steps in one row can
+overlap.
+
+1. Look the line up in the snoop filter (``table_sf_lookup``, ``alloc`` set).
+   The result carries the entry (state and holders, agents in
+   ``ingress_sweep_mask`` removed), the way, and whether the way was a hit, a
+   free way, a victim or none. The transaction keeps this entry as its
+   recorded entry until it ends.
+2. Decide by the grant table of the specification. Send a snoop job to the
+   snoop engine, a memory read to the memory interface, or both. Wait for the
+   owner's write-back where the table says so.
+3. On a victim, take an eviction pool entry for the victim line, which runs
+   its own transaction (below). If the victim line is active in the table,
+   give the way back (an update with ``release_claim`` and no ``write``) and
+   look up again. With no way, wait: the snoop filter sends a second result
+   for the same entry when a way is given to it.
+4. Fill: once the data is in the fill buffer (memory read done or snoop hit),
+   or in a write buffer slot (a write-back that belongs to the transaction),
+   send ``table_data_fill``. The data path reports ``data_table_fill_done``,
+   with ``dropped`` set if the requester was reset.
+5. Memory writes: snoop hit data that must reach memory is first copied from
+   the fill buffer into a write buffer slot (``table_data_copy``). A
+   write-back's slot is written to memory with ``table_mem_write`` if dirty
+   and needed, after any fill from it has been sent, or released with
+   ``table_data_release``.
+6. Wait for the CompAck. A write-back of the requester that overtook it is
+   kept and applied when the CompAck arrives.
+7. End: every snoop response, expected write-back and CompAck is in, every
+   memory write is accepted by the memory interface, and the way of an
+   allocation is free. Write the new entry (``table_sf_update`` with
+   ``write``), with every agent in ``ingress_sweep_mask`` or not ready
+   removed, and with the requester removed if it was reset. The claim is
+   released when the entry retires or the new state is INVALID. Then the next
+   request of the queue starts.
+
+A write-back pool transaction looks its line up without ``alloc``. A hit whose
+owner is the writer clears the entry, anything else is a ``WB_OWNER`` error.
+An eviction transaction starts with the victim's recorded entry from the
+requester's result, sends INVALIDATE to its holders, copies an owner's hit
+data to a write buffer slot and writes it to memory, waits for an owner's
+write-back on a miss, then writes the way as INVALID and hands it to the
+requester that chose it.
+
+Snoop filter pipeline
+---------------------
+
+The snoop filter takes one lookup and one update per cycle. Each bank's
+arrays are one-port, so a bank does either a read or a write in a cycle.
+Clearing after reset and the sweep use the same banks at the lowest
+priority.
+
+====  =========  ======================================================================
+Stage Name       Work
+====  =========  ======================================================================
+L0    accept     lookup enters the input register, bank arbitration: update first,
+                 then a replayed or woken lookup, then a new lookup, then the sweep
+L1    read       read tag, state and vector of the eight ways of the set
+L2    compare    tag compare, claim check, way choice, claim write, pseudo-LRU update,
+                 hazard check against writes to the set since L1
+L3    result     ``sf_table_result`` with the chosen way's entry and the victim line
+====  =========  ======================================================================
+
+A lookup that meets a busy bank stays in L0 for another cycle. An update
+writes the tag and state macro and the vector macro of its way only, so no
+read-modify-write is needed.
+
+Claims. Each line table entry has at most one claim (valid, set, way). A
+lookup claims the way it hits or chooses, at L2. Another lookup of the same
+set sees the claim in the next cycle, because the claim table is flops written
+and read at L2. A way with a claim is never chosen as a free way or a victim.
+A hit on a way claimed by another entry is replayed.
+
+Hazards. A lookup whose set was written between its read at L1 and its compare
+at L2 is replayed from L0, because its read data is stale. This covers updates,
+write-back clears and sweep writes.
+
+Way choice. A hit takes the hit way. Otherwise the lowest invalid unclaimed
+way is chosen, else the pseudo-LRU victim among valid unclaimed ways, else
+none. A lookup that finds no way, or finds an older waiter for its set, joins
+the waiting list (entry, set, age). When an update or claim release frees a
+way of a set, the oldest waiter of that set is woken and looked up again with
+priority, so later lookups cannot take the way first.
+
+Sweep. While ``ingress_sweep_mask`` is not zero and no sweep runs, the sweep
+latches the mask and walks every set of every bank: read, clear the masked
+agents from the vectors of unclaimed ways (an entry left with no holder, or an
+owner in the mask, becomes INVALID), write back. Claimed ways are skipped
+because their transactions write them. At the end it reports the latched mask
+on ``sf_ingress_sweep_done``. Lookup results remove masked agents until then.
+
+Clearing. After reset the filter writes every way of every set INVALID, one
+row of all banks per cycle, and sets ``sf_regs_init_done``. No lookup is taken
+before then.
+
+Snoop engine
+------------
+
+A job names a line table entry, a line, a kind and a target vector. The
+engine keeps one job per line table entry and sends one snoop per cycle, to
+any target of any job whose agent queue is ready. Each response is checked
+against the outstanding snoops of its id and agent. A hit's two beats go to
+the fill buffer row of the entry. When every target has answered, the engine
+reports ``snoop_table_done`` with ``hit``, ``kept`` and ``lost``. A target
+whose ready falls counts as answered with a miss, and ``lost`` is set if it
+had not answered a hit.
+
+Data path
+---------
+
+The fill buffer has one line per line table entry and is written by memory
+read data and snoop hit data. The write buffer has 16 slots, taken by a
+write-back at its beat 0 and by the copy engine. The fill sender reads a fill
+command's source one beat per cycle and sends beat 0 and beat 1 in
+consecutive transfers. If the agent's ready falls, the fill is dropped.
+
+Memory interface
+----------------
+
+Reads wait in a queue until no tracked write has their line. Writes are
+tracked from ``table_mem_write`` until their write response. A write reads its
+slot from the write buffer one beat per cycle and releases the slot after its
+second beat. Read data goes to the fill buffer, and ``mem_table_read_done``
+follows the second beat.
