@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
-# usage: draw.sh [rows] [table]
+# usage: draw.sh [rows] [table] [block: fau or home]
 # Appends rows to the mutant table and never rewrites existing ones.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 rows=${1:-30}
 table=${2:-dv/mutants/mutants.tsv}
+block=${3:-fau}
 
 # test that should catch a fault, by unit
 declare -A catcher=(
@@ -35,6 +36,21 @@ replacements=(
 
 files=$(ls rtl/fau_ingress*.sv rtl/fau_sched*.sv rtl/fau_store*.sv rtl/fau_alu*.sv \
            rtl/fau_agent*.sv rtl/fau_sync*.sv rtl/fau_egress.sv rtl/fau_regs*.sv)
+
+# the home node's units and the top-level test of each
+if [[ $block == home ]]; then
+  catcher=(
+    [ingress]=rand_few_lines
+    [table]=rand_few_lines
+    [sf]=dv/unit/home_sf
+    [snoop]=rand_few_lines
+    [data]=rand_few_lines
+    [mem]=rand_few_lines
+    [regs]=regs_access
+  )
+  files=$(ls rtl/fau_home_ingress*.sv rtl/fau_home_table*.sv rtl/fau_home_sf*.sv rtl/fau_home_snoop*.sv \
+             rtl/fau_home_data*.sv rtl/fau_home_mem*.sv rtl/fau_home_regs*.sv)
+fi
 
 if [[ ! -f "$table" ]]; then
   printf '# deliberate test bugs: each row is applied by run.sh to a copy of rtl/, never to rtl/ itself\n' > "$table"
@@ -84,6 +100,7 @@ for kind in control data; do
     new=$(mutate "$text") || continue
     unit=$(basename "$file" .sv)
     unit=${unit#fau_}
+    unit=${unit#home_}
     unit=${unit%%_*}
     next=$((next + 1))
     printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$file" "$line" "$text" "$new" \

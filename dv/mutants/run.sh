@@ -8,7 +8,7 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$(mkdir -p "${1:-$root/build/mutants}" && cd "${1:-$root/build/mutants}" && pwd)
 shift || true
-table=$root/dv/mutants/mutants.tsv
+table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
 limit=${MUTANT_TIMEOUT:-900}
 workers=${MUTANT_WORKERS:-4}
 jobs=$(( $(nproc) / workers > 0 ? $(nproc) / workers : 1 ))
@@ -38,28 +38,34 @@ prepare() {
     "$work/$file"
 }
 
-# build the simulator a test needs, echo its path
+# build the simulator a test needs, echo its path; home node rows use the home's testbenches
 build_sim() {
-  local work=$1 test=$2 unit
-  if [[ $test == dv/unit/* ]]; then
+  local work=$1 test=$2 file=$3 unit target
+  if [[ $test == dv/unit/home_* ]]; then
+    unit=${test#dv/unit/home_}
+    target=$work/build/home/unit/$unit/Vunit
+  elif [[ $test == dv/unit/* ]]; then
     unit=${test#dv/unit/}
-    make -C "$work" BUILD="$work/build" JOBS="$jobs" "$work/build/unit/$unit/Vunit" > "$work/build.log" 2>&1 \
-      || return 1
-    echo "$work/build/unit/$unit/Vunit"
+    target=$work/build/unit/$unit/Vunit
+  elif [[ $file == rtl/fau_home_* ]]; then
+    target=$work/build/home/tb/Vfau_home_tb
   else
-    make -C "$work" BUILD="$work/build" JOBS="$jobs" "$work/build/tb/Vfau_tb" > "$work/build.log" 2>&1 \
-      || return 1
-    echo "$work/build/tb/Vfau_tb"
+    target=$work/build/tb/Vfau_tb
   fi
+  make -C "$work" BUILD="$work/build" JOBS="$jobs" "$target" > "$work/build.log" 2>&1 || return 1
+  echo "$target"
 }
 
 # run the test, echo passed, failed, timeout, no-test or exit-N
 run_test() {
-  local work=$1 test=$2 sim=$3 list name seed extra rc log
+  local work=$1 test=$2 sim=$3 file=$4 list name seed extra rc log
   log=$work/test.log
   if [[ $test == dv/unit/* ]]; then
     list=$root/dv/tests/cases/${test#dv/unit/}.list
     name=""
+  elif [[ $file == rtl/fau_home_* ]]; then
+    list=$root/dv/tests/cases/home.list
+    name=$test
   else
     list=$root/dv/tests/cases/top.list
     name=$test
@@ -83,14 +89,14 @@ run_test() {
 
 # one mutant, or the unmutated baseline of a test when the id is a test name
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 work result start=$SECONDS sim
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 block_file=${7:-$2} work result start=$SECONDS sim
   work=$build/${id//\//_}
   if ! prepare "$work" "$file" "$line" "$old" "$new"; then
     result=line-gone
-  elif ! sim=$(build_sim "$work" "$test"); then
+  elif ! sim=$(build_sim "$work" "$test" "$block_file"); then
     result=build-error
   else
-    result=$(run_test "$work" "$test" "$sim")
+    result=$(run_test "$work" "$test" "$sim" "$block_file")
   fi
   rm -rf "$work/rtl" "$work/build"
   printf '%s\t%s\t%s\n' "$id" "$result" "$((SECONDS - start))"
@@ -106,7 +112,8 @@ fi
 declare -A baseline
 tests=$(cut -f7 <<< "$rows" | grep -v '^waived:' | sort -u)
 for test in $tests; do
-  run_one "base_$test" "" "" "" "" "$test" > "$build/base_${test//\//_}.result" &
+  block_file=$(awk -F'\t' -v t="$test" '$7 == t {print $3; exit}' <<< "$rows")
+  run_one "base_$test" "" "" "" "" "$test" "$block_file" > "$build/base_${test//\//_}.result" &
   while (( $(jobs -r | wc -l) >= workers )); do wait -n; done
 done
 wait
