@@ -9,10 +9,6 @@ module fau_home_sf_claims
     input  logic [  HOME_LTE_W-1:0] lookup_lte,
     output logic [HOME_SF_WAYS-1:0] lookup_claimed,
 
-    // sweep query, one set per bank
-    input  logic [HOME_SF_BANKS-1:0][  HOME_SET_W-1:0] sweep_set,
-    output logic [HOME_SF_BANKS-1:0][HOME_SF_WAYS-1:0] sweep_claimed,
-
     // claim from the compare stage
     input logic                  claim_valid,
     input logic [HOME_LTE_W-1:0] claim_lte,
@@ -34,15 +30,6 @@ module fau_home_sf_claims
     for (int e = 0; e < HOME_LTE; e++) begin
       if (valid_q[e] && (set_q[e] == lookup_set) && (HOME_LTE_W'(e) != lookup_lte)) begin
         lookup_claimed[way_q[e]] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    sweep_claimed = '0;
-    for (int b = 0; b < HOME_SF_BANKS; b++) begin
-      for (int e = 0; e < HOME_LTE; e++) begin
-        if (valid_q[e] && (set_q[e] == sweep_set[b])) sweep_claimed[b][way_q[e]] = 1'b1;
       end
     end
   end

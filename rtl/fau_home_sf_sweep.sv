@@ -17,9 +17,6 @@ module fau_home_sf_sweep
     input  home_sf_state_e [HOME_SF_BANKS-1:0][HOME_SF_WAYS-1:0]                  rdata_state,
     input  logic           [HOME_SF_BANKS-1:0][HOME_SF_WAYS-1:0][HOME_AGENTS-1:0] rdata_holders,
 
-    // claimed ways of the row about to be written
-    output logic [HOME_SF_BANKS-1:0][  HOME_SET_W-1:0] claim_set,
-    input  logic [HOME_SF_BANKS-1:0][HOME_SF_WAYS-1:0] claimed,
 
     // update writes, which make the held copy of a way stale
     input logic                  update_write,
@@ -80,8 +77,8 @@ module fau_home_sf_sweep
       end
     end
 
-    assign claim_set[b] = {held_row_q, HOME_BANK_W'(b)};
-    assign write_ways = held_change_q & ~claimed[b];
+    // claimed ways are swept too, because a claim can be given back without a write
+    assign write_ways = held_change_q;
     assign write_go = held_q && (write_ways != '0) && bank_free[b];
     assign held_leave = held_q && ((write_ways == '0) || bank_free[b]);
     assign capture = read_q && (!held_q || held_leave);

@@ -331,7 +331,7 @@ module fau_home_sf_tb;
       home_sf_entry_t stored;
       for (int s = 0; s < HOME_SF_SETS; s++) begin
         for (int w = 0; w < HOME_SF_WAYS; w++) begin
-          if (!claimed_by_other(s, w, -1) && m_state[s][w] != HOME_SF_INVALID) begin
+          if (m_state[s][w] != HOME_SF_INVALID) begin
             stored.state = m_state[s][w];
             stored.holders = m_holders[s][w];
             stored = masked(stored, mask);
@@ -856,7 +856,7 @@ module fau_home_sf_tb;
       install(5, env.make_line(sets[k], 5), env.shared_by(40, 41));
       install(6, env.make_line(sets[k], 6), env.shared_by(5, 6));
     end
-    // ways claimed through the sweep keep what their transactions write
+    // claimed ways are swept as well, and a closing update that lands meanwhile is kept
     for (int k = 0; k < 2; k++) begin
       claim(8 + k * 3, env.make_line(sets[k], 0), 1'b1);
       claim(9 + k * 3, env.make_line(sets[k], 3), 1'b1);
@@ -866,7 +866,7 @@ module fau_home_sf_tb;
     start = env.cycle;
     for (int k = 0; k < 2; k++) begin
       env.push_update(9 + k * 3, env.make_line(sets[k], 3), env.entries[9+k*3].way, 1'b1, 1'b0,
-                      env.shared_by(3, 12), ACT_NONE);
+                      env.shared_by(9, 12), ACT_NONE);
     end
     while (!sf_ingress_sweep_done_valid && env.cycle - start < 4 * HOME_SF_ROWS + 200) begin
       step();
@@ -891,7 +891,7 @@ module fau_home_sf_tb;
     end
     drain("sweep claims");
 
-    // read everything back without the mask, claimed ways still name the swept agents
+    // read everything back without the mask, no way names a swept agent
     for (int k = 0; k < 2; k++) begin
       for (int t = 0; t < 7; t++) begin
         claim(HOME_LTE_WB_FIRST, env.make_line(sets[k], t), 1'b0);
