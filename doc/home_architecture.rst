@@ -94,13 +94,16 @@ A transaction of a request goes through these steps. Steps in one row can
 overlap.
 
 1. Look the line up in the snoop filter (``table_sf_lookup``, ``alloc`` set).
+   A newly allocated entry is loaded into the lookup port in its allocation
+   cycle when no other entry waits for the port.
    The result carries the entry (state and holders, agents in
    ``ingress_sweep_mask`` removed), the way, and whether the way was a hit, a
    free way, a victim or none. The transaction keeps this entry as its
    recorded entry until it ends.
 2. Decide by the grant table of the specification. Send a snoop job to the
    snoop engine, a memory read to the memory interface, or both. Wait for the
-   owner's write-back where the table says so.
+   owner's write-back where the table says so. A memory read bids for the read
+   port in the cycle of the result.
 3. On a victim, take an eviction pool entry for the victim line, which runs
    its own transaction (below). If the victim line is active in the table,
    give the way back (an update with ``release_claim`` and no ``write``) and
@@ -109,7 +112,9 @@ overlap.
 4. Fill: once the data is in the fill buffer (memory read done or snoop hit),
    or in a write buffer slot (a write-back that belongs to the transaction),
    send ``table_data_fill``. The data path reports ``data_table_fill_done``,
-   with ``dropped`` set if the requester was reset.
+   with ``dropped`` set if the requester was reset. The fill command may be
+   picked in the cycle of ``mem_table_read_done``, because beat 1 is written
+   to the fill buffer in that cycle and the fill sender reads beat 0 first.
 5. Memory writes: snoop hit data that must reach memory is first copied from
    the fill buffer into a write buffer slot (``table_data_copy``). A
    write-back's slot is written to memory with ``table_mem_write`` if dirty
@@ -152,7 +157,9 @@ L2    compare    tag compare, claim check, way choice, claim write, pseudo-LRU u
 L3    result     ``sf_table_result`` with the chosen way's entry and the victim line
 ====  =========  ======================================================================
 
-A lookup that meets a busy bank stays in L0 for another cycle. An update
+A lookup that arrives with the input register empty and its bank free skips
+the register and is read in its arrival cycle. A lookup that meets a busy bank
+stays in L0 for another cycle. An update
 writes the tag and state macro and the vector macro of its way only, so no
 read-modify-write is needed.
 
@@ -175,10 +182,13 @@ priority, so later lookups cannot take the way first.
 
 Sweep. While ``ingress_sweep_mask`` is not zero and no sweep runs, the sweep
 latches the mask and walks every set of every bank: read, clear the masked
-agents from the vectors of unclaimed ways (an entry left with no holder, or an
-owner in the mask, becomes INVALID), write back. Claimed ways are skipped
-because their transactions write them. At the end it reports the latched mask
-on ``sf_ingress_sweep_done``. Lookup results remove masked agents until then.
+agents from the vectors of every way (an entry left with no holder, or an
+owner in the mask, becomes INVALID), write back. Claimed ways are swept too,
+because a transaction can give its claim back without writing the way (a
+write-back that turns out not to be the owner's, a victim given back). A way
+that an update writes after the sweep has read it is left to the update. At
+the end the sweep reports the latched mask on ``sf_ingress_sweep_done``.
+Lookup results remove masked agents until then.
 
 Clearing. After reset the filter writes every way of every set INVALID, one
 row of all banks per cycle, and sets ``sf_regs_init_done``. No lookup is taken
@@ -203,7 +213,8 @@ The fill buffer has one line per line table entry and is written by memory
 read data and snoop hit data. The write buffer has 16 slots, taken by a
 write-back at its beat 0 and by the copy engine. The fill sender reads a fill
 command's source one beat per cycle and sends beat 0 and beat 1 in
-consecutive transfers. If the agent's ready falls, the fill is dropped.
+consecutive transfers. A command that finds the command queue empty is read
+in the cycle it arrives. If the agent's ready falls, the fill is dropped.
 
 Memory interface
 ----------------
@@ -213,3 +224,33 @@ tracked from ``table_mem_write`` until their write response. A write reads its
 slot from the write buffer one beat per cycle and releases the slot after its
 second beat. Read data goes to the fill buffer, and ``mem_table_read_done``
 follows the second beat.
+
+Miss latency
+------------
+
+On an idle home, a request for a line that no agent holds moves through the
+units as below. Cycle 0 is the cycle in which the request is accepted, and
+the memory answers in 40 cycles.
+
+=====  ==================================================================
+Cycle  Step
+=====  ==================================================================
+0      ingress accepts the request, the table registers it and searches
+       the active lines
+1      request stage: no match, a general entry is allocated and the
+       lookup is loaded into the lookup port
+2      L0, the snoop filter sends the lookup to its bank past the empty
+       input register
+3      L1, tag, state and vector of the eight ways are read
+4      L2, compare and way choice
+5      L3, result to the table, the entry decides and its read is picked
+6      the memory interface takes the read into its issue register
+7      read request on the memory port
+47     read data beat 0, registered in the memory interface
+48     beat 0 written to the fill buffer
+49     beat 1 written to the fill buffer, read done, fill command picked
+50     the fill sender takes the command past its empty queue and reads
+       beat 0
+51     beat 0 captured, beat 1 read
+52     fill beat 0 on the fill channel
+=====  ==================================================================

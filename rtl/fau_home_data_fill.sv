@@ -46,6 +46,8 @@ module fau_home_data_fill
   logic                                              cmd_valid;
   home_fill_cmd_t                                    cmd;
   logic                                              cmd_pop;
+  logic                                              queue_valid;
+  home_fill_cmd_t                                    queue_head;
 
   fill_state_e                                       slot_state_q    [SLOTS];
   fill_state_e                                       slot_state_d    [SLOTS];
@@ -86,23 +88,26 @@ module fau_home_data_fill
   logic                                              done_found;
   logic           [     SLOT_W-1:0]                  done_slot;
 
-  // command queue
+  // command queue, bypassed when empty
   fau_fifo #(
       .DEPTH(CMD_DEPTH),
       .WIDTH($bits(home_fill_cmd_t))
   ) u_cmd_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(table_data_fill_valid),
+      .push_valid(table_data_fill_valid && (queue_valid || !cmd_pop)),
       .push_ready(data_table_fill_ready),
       .push_data (table_data_fill),
-      .pop_valid (cmd_valid),
-      .pop_ready (cmd_pop),
-      .pop_data  (cmd),
+      .pop_valid (queue_valid),
+      .pop_ready (cmd_pop && queue_valid),
+      .pop_data  (queue_head),
       // verilator lint_off PINCONNECTEMPTY
       .count     ()
       // verilator lint_on PINCONNECTEMPTY
   );
+
+  assign cmd_valid = queue_valid || table_data_fill_valid;
+  assign cmd       = queue_valid ? queue_head : table_data_fill;
 
   // beat 0 waits for every older fill of its agent to keep each agent's fills in command order
   always_comb begin

@@ -47,6 +47,8 @@ module fau_home_sf
   logic                                                                      l0_valid_q;
   home_sf_lookup_t                                                           l0_q;
   logic                                                                      l0_issue;
+  logic                                                                      l0_direct;
+  logic            [  HOME_BANK_W-1:0]                                       lookup_bank;
   logic                                                                      lookup_take;
   logic                                                                      park_issue_valid;
   logic            [   HOME_LTE_W-1:0]                                       park_issue_lte;
@@ -130,8 +132,6 @@ module fau_home_sf
   logic            [HOME_SF_BANKS-1:0][ HOME_SF_WAYS-1:0]                    sweep_tag_write;
   logic            [HOME_SF_BANKS-1:0][ HOME_SF_WAYS-1:0]                    sweep_vec_write;
   logic            [HOME_SF_BANKS-1:0][ HOME_SF_WAYS-1:0][  HOME_AGENTS-1:0] sweep_holders;
-  logic            [HOME_SF_BANKS-1:0][   HOME_SET_W-1:0]                    sweep_claim_set;
-  logic            [HOME_SF_BANKS-1:0][ HOME_SF_WAYS-1:0]                    sweep_claimed;
 
   // tree walk towards the least recently used way that is a candidate
   function automatic logic [HOME_WAY_W-1:0] plru_pick(logic [TREE_W-1:0] tree,
@@ -205,13 +205,18 @@ module fau_home_sf
   assign update_bank_busy = update_write ? (HOME_SF_BANKS'(1) << update_bank) : '0;
 
   // accept stage
+  // an arriving lookup skips the empty input register when its bank is free, to save a cycle
+  // on an idle filter
   assign l0_issue = l0_valid_q && !park_issue_valid && !update_bank_busy[home_bank(l0_q.line)];
+  assign lookup_bank = home_bank(table_sf_lookup.line);
+  assign l0_direct = table_sf_lookup_valid && init_done_q && !l0_valid_q && !park_issue_valid &&
+      !update_bank_busy[lookup_bank];
   assign sf_table_lookup_ready = init_done_q && (!l0_valid_q || l0_issue);
   assign lookup_take = table_sf_lookup_valid && sf_table_lookup_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) l0_valid_q <= 1'b0;
-    else if (lookup_take) l0_valid_q <= 1'b1;
+    else if (lookup_take && !l0_direct) l0_valid_q <= 1'b1;
     else if (l0_issue) l0_valid_q <= 1'b0;
   end
 
@@ -219,10 +224,22 @@ module fau_home_sf
     if (lookup_take) l0_q <= table_sf_lookup;
   end
 
-  assign issue_valid  = park_issue_valid || l0_issue;
-  assign issue_lte    = park_issue_valid ? park_issue_lte : l0_q.lte;
-  assign issue_line   = park_issue_valid ? park_issue_line : l0_q.line;
-  assign issue_alloc  = park_issue_valid ? park_issue_alloc : l0_q.alloc;
+  always_comb begin
+    issue_valid = park_issue_valid || l0_issue || l0_direct;
+    issue_lte   = table_sf_lookup.lte;
+    issue_line  = table_sf_lookup.line;
+    issue_alloc = table_sf_lookup.alloc;
+    if (park_issue_valid) begin
+      issue_lte   = park_issue_lte;
+      issue_line  = park_issue_line;
+      issue_alloc = park_issue_alloc;
+    end else if (l0_valid_q) begin
+      issue_lte   = l0_q.lte;
+      issue_line  = l0_q.line;
+      issue_alloc = l0_q.alloc;
+    end
+  end
+
   assign issue_waiter = park_issue_valid && park_issue_waiter;
   assign issue_fields = home_set(issue_line);
   assign issue_bank   = issue_fields.bank;
@@ -366,8 +383,6 @@ module fau_home_sf
       .lookup_set    (l2_set),
       .lookup_lte    (l2_lte_q),
       .lookup_claimed(way_claimed),
-      .sweep_set     (sweep_claim_set),
-      .sweep_claimed (sweep_claimed),
       .claim_valid   (l2_claim),
       .claim_lte     (l2_lte_q),
       .claim_set     (l2_set),
@@ -472,8 +487,6 @@ module fau_home_sf
       .bank_holders      (sweep_holders),
       .rdata_state       (bank_rdata_state),
       .rdata_holders     (bank_rdata_holders),
-      .claim_set         (sweep_claim_set),
-      .claimed           (sweep_claimed),
       .update_write      (update_write),
       .update_set        (update_set),
       .update_way        (table_sf_update.way),

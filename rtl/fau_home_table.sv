@@ -216,6 +216,11 @@ module fau_home_table
   logic            [         LTE-1:0]                  start_req;
   logic            [         LTE-1:0]                  start_wb;
   logic            [         LTE-1:0]                  start_evict;
+  logic                                                req1_live;
+  logic                                                lookup_direct_valid;
+  home_sf_lookup_t                                     lookup_direct;
+  logic                                                lookup_direct_gnt;
+  logic            [         LTE-1:0]                  lookup_gnt_txn;
   logic            [         LTE-1:0]                  lookup_want;
   logic            [         LTE-1:0][   LOOKUP_W-1:0] lookup_data;
   logic            [         LTE-1:0]                  lookup_gnt;
@@ -416,19 +421,24 @@ module fau_home_table
   end
 
   // victim search: pick, compare, act
+  // verilator lint_off PINCONNECTEMPTY
   fau_home_table_pick #(
       .N(LTE),
       .W(VICTIM_W)
   ) u_victim_pick (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .want     (victim_want),
-      .data     (victim_data),
-      .out_ready(1'b1),
-      .out_valid(victim_pick_valid),
-      .out_data (vic0),
-      .gnt      (victim_gnt)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .want        (victim_want),
+      .data        (victim_data),
+      .direct_valid(1'b0),
+      .direct_data ('0),
+      .direct_gnt  (),
+      .out_ready   (1'b1),
+      .out_valid   (victim_pick_valid),
+      .out_data    (vic0),
+      .gnt         (victim_gnt)
   );
+  // verilator lint_on PINCONNECTEMPTY
   assign vic0_valid = victim_pick_valid;
   assign vic_busy   = vic1_valid_q && (vic_match != '0);
 
@@ -564,6 +574,20 @@ module fau_home_table
     if (alloc_victim) start_evict[evict_pick] = 1'b1;
   end
 
+  // a new entry takes the lookup port directly when no other entry waits for it, and the
+  // entry's own liveness check is repeated here so that a request to be skipped never bids
+  assign req1_live = ingress_agent_ready[req1_q.req.agent] &&
+      !ingress_sweep_mask[req1_q.req.agent] && !req1_q.req.gone;
+  assign lookup_direct_valid = (alloc_req && req1_live) || alloc_wb;
+  assign lookup_direct.lte = alloc_wb ? wb_pick : gen_pick;
+  assign lookup_direct.line = alloc_wb ? wb1_q.line : req1_q.line;
+  assign lookup_direct.alloc = !alloc_wb;
+
+  always_comb begin
+    lookup_gnt_txn = lookup_gnt;
+    if (lookup_direct_gnt) lookup_gnt_txn[lookup_direct.lte] = 1'b1;
+  end
+
   // queue state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -676,7 +700,7 @@ module fau_home_table
         .start_evict_way(vic1_q.way),
         .lookup_want(lookup_want[i]),
         .lookup(lookup_entry[i]),
-        .lookup_gnt(lookup_gnt[i]),
+        .lookup_gnt(lookup_gnt_txn[i]),
         .result_valid(sf_table_result_valid && (sf_table_result.lte == HOME_LTE_W'(i))),
         .result(sf_table_result),
         .update_want(update_want[i]),
@@ -746,33 +770,40 @@ module fau_home_table
     assign copy_data[i]   = HOME_LTE_W'(i);
   end
 
-  // command channels
+  // command channels, only the lookup port has a direct lane
+  // verilator lint_off PINCONNECTEMPTY
   fau_home_table_pick #(
       .N(LTE),
       .W(LOOKUP_W)
   ) u_lookup_pick (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .want     (lookup_want),
-      .data     (lookup_data),
-      .out_ready(sf_table_lookup_ready),
-      .out_valid(table_sf_lookup_valid),
-      .out_data (table_sf_lookup),
-      .gnt      (lookup_gnt)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .want        (lookup_want),
+      .data        (lookup_data),
+      .direct_valid(lookup_direct_valid),
+      .direct_data (lookup_direct),
+      .direct_gnt  (lookup_direct_gnt),
+      .out_ready   (sf_table_lookup_ready),
+      .out_valid   (table_sf_lookup_valid),
+      .out_data    (table_sf_lookup),
+      .gnt         (lookup_gnt)
   );
 
   fau_home_table_pick #(
       .N(LTE),
       .W(UPDATE_W)
   ) u_update_pick (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .want     (update_want),
-      .data     (update_data),
-      .out_ready(sf_table_update_ready),
-      .out_valid(update_valid),
-      .out_data (update_out),
-      .gnt      (update_gnt)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .want        (update_want),
+      .data        (update_data),
+      .direct_valid(1'b0),
+      .direct_data ('0),
+      .direct_gnt  (),
+      .out_ready   (sf_table_update_ready),
+      .out_valid   (update_valid),
+      .out_data    (update_out),
+      .gnt         (update_gnt)
   );
   assign table_sf_update_valid = update_valid;
   assign table_sf_update = update_out.update;
@@ -781,71 +812,87 @@ module fau_home_table
       .N(LTE),
       .W(SNOOP_W)
   ) u_snoop_pick (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .want     (snoop_want),
-      .data     (snoop_data),
-      .out_ready(snoop_table_job_ready),
-      .out_valid(table_snoop_job_valid),
-      .out_data (table_snoop_job),
-      .gnt      (snoop_gnt)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .want        (snoop_want),
+      .data        (snoop_data),
+      .direct_valid(1'b0),
+      .direct_data ('0),
+      .direct_gnt  (),
+      .out_ready   (snoop_table_job_ready),
+      .out_valid   (table_snoop_job_valid),
+      .out_data    (table_snoop_job),
+      .gnt         (snoop_gnt)
   );
 
   fau_home_table_pick #(
       .N(LTE),
       .W(READ_W)
   ) u_read_pick (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .want     (read_want),
-      .data     (read_data),
-      .out_ready(mem_table_read_ready),
-      .out_valid(table_mem_read_valid),
-      .out_data (table_mem_read),
-      .gnt      (read_gnt)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .want        (read_want),
+      .data        (read_data),
+      .direct_valid(1'b0),
+      .direct_data ('0),
+      .direct_gnt  (),
+      .out_ready   (mem_table_read_ready),
+      .out_valid   (table_mem_read_valid),
+      .out_data    (table_mem_read),
+      .gnt         (read_gnt)
   );
 
   fau_home_table_pick #(
       .N(LTE),
       .W(WRITE_W)
   ) u_write_pick (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .want     (write_want),
-      .data     (write_data),
-      .out_ready(mem_table_write_ready),
-      .out_valid(table_mem_write_valid),
-      .out_data (table_mem_write),
-      .gnt      (write_gnt)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .want        (write_want),
+      .data        (write_data),
+      .direct_valid(1'b0),
+      .direct_data ('0),
+      .direct_gnt  (),
+      .out_ready   (mem_table_write_ready),
+      .out_valid   (table_mem_write_valid),
+      .out_data    (table_mem_write),
+      .gnt         (write_gnt)
   );
 
   fau_home_table_pick #(
       .N(LTE),
       .W(FILL_W)
   ) u_fill_pick (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .want     (fill_want),
-      .data     (fill_data),
-      .out_ready(data_table_fill_ready),
-      .out_valid(table_data_fill_valid),
-      .out_data (table_data_fill),
-      .gnt      (fill_gnt)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .want        (fill_want),
+      .data        (fill_data),
+      .direct_valid(1'b0),
+      .direct_data ('0),
+      .direct_gnt  (),
+      .out_ready   (data_table_fill_ready),
+      .out_valid   (table_data_fill_valid),
+      .out_data    (table_data_fill),
+      .gnt         (fill_gnt)
   );
 
   fau_home_table_pick #(
       .N(LTE),
       .W(HOME_LTE_W)
   ) u_copy_pick (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .want     (copy_want),
-      .data     (copy_data),
-      .out_ready(data_table_copy_ready),
-      .out_valid(table_data_copy_valid),
-      .out_data (table_data_copy_lte),
-      .gnt      (copy_gnt)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .want        (copy_want),
+      .data        (copy_data),
+      .direct_valid(1'b0),
+      .direct_data ('0),
+      .direct_gnt  (),
+      .out_ready   (data_table_copy_ready),
+      .out_valid   (table_data_copy_valid),
+      .out_data    (table_data_copy_lte),
+      .gnt         (copy_gnt)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // slot releases: a refused write-back header goes first
   assign release_entry = !wb_drop;

@@ -6,12 +6,17 @@ module fau_home_table_pick #(
     input  logic                rst_n,
     input  logic [N-1:0]        want,
     input  logic [N-1:0][W-1:0] data,
+    input  logic                direct_valid,
+    input  logic [W-1:0]        direct_data,
+    output logic                direct_gnt,
     input  logic                out_ready,
     output logic                out_valid,
     output logic [W-1:0]        out_data,
     output logic [N-1:0]        gnt
 );
 
+  logic         open;
+  logic         arb_load;
   logic         load;
   logic [N-1:0] arb_gnt;
   logic [W-1:0] pick_data;
@@ -19,8 +24,13 @@ module fau_home_table_pick #(
   logic [W-1:0] data_q;
 
   // the pick is registered so that a late requester never changes a waiting command
-  assign load = (want != '0) && (!valid_q || out_ready);
-  assign gnt = load ? arb_gnt : '0;
+  // a direct request is loaded only when no requester waits, so it keeps its late valid off the
+  // arbiter and cannot starve anyone
+  assign open = !valid_q || out_ready;
+  assign arb_load = (want != '0) && open;
+  assign direct_gnt = direct_valid && (want == '0) && open;
+  assign load = arb_load || direct_gnt;
+  assign gnt = arb_load ? arb_gnt : '0;
   assign out_valid = valid_q;
   assign out_data = data_q;
 
@@ -30,7 +40,7 @@ module fau_home_table_pick #(
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (want),
-      .advance(load),
+      .advance(arb_load),
       .gnt    (arb_gnt)
   );
 
@@ -49,7 +59,7 @@ module fau_home_table_pick #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) data_q <= '0;
-    else if (load) data_q <= pick_data;
+    else if (load) data_q <= direct_gnt ? direct_data : pick_data;
   end
 
 endmodule

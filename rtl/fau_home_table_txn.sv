@@ -197,6 +197,8 @@ module fau_home_table_txn
 
   logic                              req_live;
   logic                              req_gone;
+  logic                              data_ready_fill;
+  logic                              read_now;
   logic                              owned;
   logic                              owner_other;
   logic                              owner_self;
@@ -287,6 +289,10 @@ module fau_home_table_txn
   assign gone_mask = sweep_mask | ~agent_ready;
   assign data_ready = !snoop_need_q && !snoop_wait_q && !read_need_q && !read_wait_q &&
       !(wb_expect_q && !wb_got_q);
+  // the fill may be picked in the cycle of the read done, because the data path writes the
+  // last beat to the fill buffer in that cycle and reads beat 0 first
+  assign data_ready_fill = !snoop_need_q && !snoop_wait_q && !read_need_q &&
+      (!read_wait_q || read_done) && !(wb_expect_q && !wb_got_q);
   // a write-back being judged against this entry in this cycle holds the end back
   always_comb begin
     collected = (state_q == T_RUN) && data_ready && !wb_match;
@@ -328,10 +334,12 @@ module fau_home_table_txn
   assign snoop_job.kind = (kind_q == K_REQ && owned && !op_own) ? HOME_SNP_SHARE : HOME_SNP_INVALIDATE;
   assign snoop_job.targets = targets;
 
-  assign read_want = read_need_q && (state_q == T_RUN);
+  // a read decided on the lookup result bids in the same cycle
+  assign read_now = decide && !decide_owned && req_live;
+  assign read_want = (read_need_q && (state_q == T_RUN)) || read_now;
 
   assign fill_want = (kind_q == K_REQ) && (state_q == T_RUN) && !fill_issued_q && !req_gone &&
-      data_ready;
+      data_ready_fill;
   assign fill.lte = HOME_LTE_W'(INDEX);
   assign fill.agent = info_q.agent;
   assign fill.trk = info_q.trk;
@@ -412,13 +420,14 @@ module fau_home_table_txn
             kind_q <= K_REQ;
             if (agent_ready[start_req_info.agent] && !sweep_mask[start_req_info.agent] &&
                 !start_req_info.gone) begin
-              state_q <= T_LOOKUP;
+              // the table may have sent the lookup directly at the start
+              state_q <= lookup_gnt ? T_RESULT : T_LOOKUP;
             end else begin
               state_q <= claim_held_q ? T_RELEASE : T_DONE;
             end
           end else if (start_wb) begin
             kind_q  <= K_WB;
-            state_q <= T_LOOKUP;
+            state_q <= lookup_gnt ? T_RESULT : T_LOOKUP;
           end else if (start_evict) begin
             kind_q  <= K_EVICT;
             state_q <= T_RUN;

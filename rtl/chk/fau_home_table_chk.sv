@@ -43,21 +43,23 @@ module fau_home_table_chk
     input logic [HOME_REQ_W-1:0] table_ingress_rb_free_entry,
 
     // matches and transactions
-    input logic                req1_valid_q,
-    input logic                ack1_valid_q,
-    input logic [HOME_LTE-1:0] req_match,
-    input logic [HOME_LTE-1:0] ack_match,
-    input logic [HOME_LTE-1:0] wb_match,
-    input logic [HOME_LTE-1:0] ack_hit,
-    input logic [HOME_LTE-1:0] start_req,
-    input logic [HOME_LTE-1:0] start_wb,
-    input logic [HOME_LTE-1:0] start_evict,
-    input logic [HOME_LTE-1:0] txn_busy,
-    input logic [HOME_LTE-1:0] txn_req,
-    input logic [HOME_LTE-1:0] txn_outstanding,
-    input logic [HOME_LTE-1:0] finish_gnt,
-    input logic                wb1_valid_q,
-    input logic                wb_go
+    input logic                  req1_valid_q,
+    input logic                  ack1_valid_q,
+    input logic [  HOME_LTE-1:0] req_match,
+    input logic [  HOME_LTE-1:0] ack_match,
+    input logic [  HOME_LTE-1:0] wb_match,
+    input logic [  HOME_LTE-1:0] ack_hit,
+    input logic [  HOME_LTE-1:0] start_req,
+    input logic [  HOME_LTE-1:0] start_wb,
+    input logic [  HOME_LTE-1:0] start_evict,
+    input logic [  HOME_LTE-1:0] txn_busy,
+    input logic [  HOME_LTE-1:0] txn_req,
+    input logic [  HOME_LTE-1:0] txn_outstanding,
+    input logic [  HOME_LTE-1:0] finish_gnt,
+    input logic                  wb1_valid_q,
+    input logic                  wb_go,
+    input logic                  lookup_direct_gnt,
+    input logic [HOME_LTE_W-1:0] lookup_direct_lte
 );
 
   localparam int unsigned WB_WAIT_LIMIT = 4096;
@@ -220,6 +222,12 @@ module fau_home_table_chk
   a_wb_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) wb_wait_q < WB_WAIT_LIMIT);
 
+  // a direct lookup belongs to an idle entry that starts a request or write-back
+  a_lookup_direct_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_direct_gnt |-> !txn_busy[lookup_direct_lte] &&
+      (start_req[lookup_direct_lte] || start_wb[lookup_direct_lte]));
+
   // verilator lint_on SYNCASYNCNET
 
 endmodule
@@ -273,5 +281,7 @@ bind fau_home_table fau_home_table_chk u_fau_home_table_chk (
     .txn_outstanding            (txn_outstanding),
     .finish_gnt                 (finish_gnt),
     .wb1_valid_q                (wb1_valid_q),
-    .wb_go                      (wb_go)
+    .wb_go                      (wb_go),
+    .lookup_direct_gnt          (lookup_direct_gnt),
+    .lookup_direct_lte          (lookup_direct.lte)
 );
