@@ -337,3 +337,118 @@ tests are those of ``dv/tests/cases/top.list``, and
        assertions of the scheduler checker, appended request only, because
        the testbench's store ends a release three cycles before a snoop
        lookup can miss)
+
+Home node
+---------
+
+The home node's plan was reviewed in the same way before design. HR-1 to HR-5
+come from that review, HOME-NODE-1 and HOME-NODE-2 from the message model
+``fau_home_node`` and HOME-PIPE-1 from the pipeline model ``fau_home_pipe``
+(see ``doc/home_protocol.rst``), and HREV-1 from reading the RTL against the
+specification. Tests are those of ``dv/tests/cases/home.list`` unless named
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 35 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - HR-1
+     - critical
+     - The FAU owns L dirty and has decided to write it back. Core R's
+       ReadOwn finds L owned by the FAU and writes R as owner at once. The
+       FAU answers the snoop with a miss, and its write-back then meets an
+       entry that names R, is dropped as coming from a non-owner, and R
+       waits for ever.
+     - A transaction keeps the entry it looked up, judges every response and
+       write-back against it, and writes the new entry only when everything
+       it waits for is in, before the line's next transaction starts.
+     - grant_owned_own_miss, grant_owned_shared_miss,
+       evict_owned_crossing_wb, make model (fau_home_node)
+   * - HR-2
+     - critical
+     - The FAU's write-back of a PASSTHRU line reaches the home before the
+       CompAck of the same grant and is taken as the write-back the
+       transaction never expected. The CompAck retires the entry, the data is
+       never written and the filter still names the FAU.
+     - A write-back joins a transaction only if the recorded entry names the
+       writer as owner. One from the transaction's own requester is kept and
+       applied after the CompAck.
+     - wb_overtakes_compack, reset_wb_before_compack, make model
+       (fau_home_node)
+   * - HR-3
+     - critical
+     - Lookups of two new lines read a set with one invalid way in
+       consecutive cycles and both take it. One line's entry is overwritten,
+       and a later ReadOwn of it is granted while another agent owns it.
+     - Every chosen way is claimed at the compare stage, a lookup whose set
+       was written after its read is replayed, and the oldest waiter of a set
+       gets the next way that frees.
+     - sf_same_set_consecutive, sf_same_set_full, sf_set_all_busy,
+       dv/unit/home_sf (alloc_pair, replay, waiters), make model
+       (fau_home_pipe)
+   * - HR-4
+     - critical
+     - Core O is writing L back. The FAU's ReadOwn takes O's write-back with
+       ownership passing, then the FAU is reset before its fill, and O's data
+       is dropped with the FAU's transaction although O was never reset.
+     - A reset requester's transaction still collects every response and
+       write-back, writes other agents' data to memory and records the
+       remaining holders before it completes.
+     - reset_requester_owner_wb, reset_requester_fill_pending,
+       make model (fau_home_node)
+   * - HR-5
+     - critical
+     - Through the FAU nearly every miss brings a dirty write-back, and 16
+       tracked writes cannot carry 0.45 writes a cycle. A line whose write
+       still sat in the write buffer was invisible to the read-after-write
+       check, so a new request read stale memory.
+     - Writes are tracked from the decision to write until their response
+       (32 entries), a transaction does not end before its writes are
+       tracked, and a read waits for every tracked write of its line.
+     - wb_then_reread, write_buffer_full, perf_random_grants, and the
+       read-after-write assertion of ``fau_home_top_chk`` in every test
+   * - HOME-NODE-1
+     - critical
+     - A owns L and changes it. B's ReadOwn takes A's data by a snoop hit
+       with no memory write. B then writes L back clean, as its data equals
+       what it was given, and memory keeps the value from before A's change.
+     - Data that an owner returns is written to memory whenever it differs
+       from memory, also when ownership passes on, and a snoop hit counts as
+       dirty.
+     - clean_wb_after_forward, grant_owned_own_hit, make model
+       (fau_home_node)
+   * - HOME-NODE-2
+     - major
+     - The FAU writes L back and asks again. Its transaction takes the
+       write-back and fills the FAU, which changes L and writes it back again
+       before its CompAck arrives. The second write-back is taken as the one
+       the transaction waited for, the FAU stays recorded as owner and the
+       next snoop waits for ever.
+     - A write-back belongs to the transaction's recorded owner only until
+       that owner's data has arrived. After that, a write-back of the
+       requester is one that overtook its CompAck.
+     - owner_rerequest_before_wb, make model (fau_home_node)
+   * - HOME-PIPE-1
+     - critical
+     - Agent X's write-back is taken, then X is reset. The write-back pool
+       lookup claims the way, finds X gone and gives the claim back without a
+       write, while the sweep skipped the claimed way. X stays recorded as
+       owner, and the next ReadOwn of the line waits for a write-back that
+       never comes. A victim given back behaves the same.
+     - The sweep clears swept agents from claimed ways too. A way written by
+       an update after the sweep read it is left to the update.
+     - dv/unit/home_sf (sweep), reset_after_wb, make model (fau_home_pipe)
+   * - HREV-1
+     - major
+     - A request queued behind another of its line belongs to an agent that
+       is then reset. The agent is back and its sweep has ended when the
+       request reaches the head, so the home fills a tracker the agent no
+       longer has.
+     - Ingress marks every queued request of an agent whose ready falls, and
+       a marked request completes without a fill.
+     - reset_queued_request, reset_agent_mid_traffic

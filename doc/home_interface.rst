@@ -69,6 +69,8 @@ cycle where the valid is high and the ready bit of its ``agent`` is high. The
 home may change or withdraw a fill beat or snoop that has not been taken, so
 one agent with a full queue never holds the channel for the others. The
 fabric delivers each agent's fill beats and snoops in the order it took them.
+The two beats of one fill go in consecutive transfers of the fill channel,
+with no other fill beat between them.
 
 Messages
 --------
@@ -229,7 +231,9 @@ written to memory, and an owner's miss means that its write-back is on its way
 and is waited for. Requests for the victim line that arrive meanwhile wait
 behind the eviction. A set whose ways all belong to active transactions has no
 way to give, and a transaction that needs one waits. The oldest waiting
-transaction of a set gets the next way of that set that frees. Because SHARED
+transaction of a set gets the next way of that set that frees. Only the
+reuse of the way waits for the eviction: the requester's memory read and fill
+go ahead meanwhile. Because SHARED
 copies are dropped silently, an eviction can snoop agents that no longer hold
 the line. They answer a miss.
 
@@ -290,11 +294,13 @@ offending message is dropped. Other lines are not disturbed.
 Code   Name            Cause
 =====  ==============  ============================================================
 1      ``OPCODE``      request with a reserved opcode
-2      ``NOT_READY``   request, CompAck or write-back from an agent whose ready is low
+2      ``NOT_READY``   request, CompAck or write-back beat from an agent whose ready is
+                       low, one entry for each message or beat
 3      ``ACK``         CompAck that no transaction is waiting for
 4      ``WB_OWNER``    write-back from an agent that is not the owner
 5      ``WB_BEAT``     write-back beat out of order: beat 1 without beat 0, or a
-                       beat 0 of another write-back between them
+                       beat 0 while a beat 1 is awaited (that beat 0 is dropped, and
+                       the first write-back still waits for its beat 1)
 6      ``SNP_ID``      snoop response whose id has no snoop outstanding
 7      ``SNP_AGENT``   snoop response from an agent that was not snooped, or that
                        had answered already
@@ -350,6 +356,9 @@ These cases follow from the rules above:
 
 * If the recorded owner is reset after its hit or write-back has arrived, that
   data is kept and memory is not read.
+* A write-back is judged when the line table takes its header, a few cycles
+  after its second beat. A write-back whose agent's ready has fallen by then
+  is dropped, and its data is lost with the agent's other updates.
 * A write-back of a reset requester that was kept for its CompAck is dropped,
   and memory keeps the data the requester was filled with.
 * A reset owner that kept a SHARED copy after a SHARE is not recorded as a
@@ -369,7 +378,8 @@ The APB4 register file has 32-bit registers at word addresses. ``PSTRB`` must
 be ``4'hF`` on writes and ``PPROT`` is ignored. Every access completes in two
 cycles. An access to an undefined address, a write to a read-only register or
 a write with partial strobes completes with ``PSLVERR`` and has no effect, and
-such a read returns zero. Software sees the map through
+such a read returns zero. A read of a write-only register returns zero without
+``PSLVERR``. ``STATUS[1]`` is set while the lost count is not zero. Software sees the map through
 ``sw/fau_home_regs.h``.
 
 =======  ===================  ======  ========  ================================================
@@ -394,7 +404,7 @@ Offset   Register             Access  Reset     Fields
 0x034    ``AGENT_READY_HI``   RO      \-        ready of agents 32 to 63
 0x038    ``SWEEP_PEND_LO``    RO      0         agents 0 to 31 reset and not yet swept
 0x03C    ``SWEEP_PEND_HI``    RO      0         agents 32 to 63 reset and not yet swept
-0x040    ``REQ_COUNT``        RO      0         requests accepted
+0x040    ``REQ_COUNT``        RO      0         requests written to the request buffer
 0x044    ``SNOOP_COUNT``      RO      0         snoops sent
 0x048    ``EVICT_COUNT``      RO      0         snoop filter evictions started
 0x04C    ``MEM_READ_COUNT``   RO      0         memory reads issued
