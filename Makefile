@@ -6,12 +6,16 @@ ifeq ($(REDUCED),1)
 BUILD      ?= build/reduced
 DEFINES    := -DFAU_REDUCED
 TOP_LIST   := dv/tests/cases/top_reduced.list
+HOME_LIST  := dv/tests/cases/home_reduced.list
 ELAB       := syn/elab_reduced.ys
+HOME_ELAB  := syn/elab_home_reduced.ys
 else
 BUILD      ?= build
 DEFINES    :=
 TOP_LIST   := dv/tests/cases/top.list
+HOME_LIST  := dv/tests/cases/home.list
 ELAB       := syn/elab.ys
+HOME_ELAB  := syn/elab_home.ys
 endif
 
 JOBS       ?= $(shell nproc)
@@ -20,21 +24,22 @@ YOSYS      ?= yosys
 SLANG      ?= slang
 
 RTL_FILES  := $(shell cat rtl/fau.f)
-CHK_FILES  := $(wildcard rtl/chk/*.sv)
+CHK_FILES  := $(filter-out rtl/chk/fau_home_%,$(wildcard rtl/chk/*.sv))
 TB_FILES   := $(filter-out +%,$(shell cat dv/tb/tb.f)) $(wildcard dv/tb/*.svh)
 VFLAGS     := --timing --assert -Wno-fatal -Irtl -CFLAGS -O1 --timescale 1ns/1ps \
               --x-assign unique --x-initial unique $(DEFINES) -j $(JOBS)
 
+.PHONY: lint-home elab-home test-home synth-home
 .PHONY: all lint elab test test-top test-unit reduced model synth pnr gates mutants mutant-equiv formal clean
 
 all: lint elab test
 
-lint:
+lint: lint-home
 	$(VERILATOR) --lint-only -Wall -Irtl $(DEFINES) rtl/lint.vlt $(RTL_FILES) --top-module fau_top
 	$(SLANG) -q --top fau_top $(DEFINES) $(RTL_FILES)
 	$(SLANG) -q --top fau_top $(DEFINES) -DSYNTHESIS --ignore-unknown-modules $(RTL_FILES)
 
-elab:
+elab: elab-home
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s $(ELAB)
 
@@ -63,8 +68,21 @@ test-unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vunit)
 	  dv/run_tests.sh $(BUILD)/unit/$$u/Vunit dv/tests/cases/$$u.list $(BUILD)/unit/$$u/logs; \
 	done
 
-# every list runs even when an earlier one fails, and the last line counts them all
-test: $(BUILD)/tb/Vfau_tb $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vunit)
+# home node: its own file list, checkers, testbench and lists
+HOME_RTL_FILES := $(shell cat rtl/fau_home.f)
+HOME_CHK_FILES := $(wildcard rtl/chk/fau_home_*.sv)
+HOME_TB_FILES  := $(wildcard dv/home/*.sv dv/home/*.svh dv/home/*.f)
+# the FAU plugged into the home, each shared wrapper compiled once
+PLUG_RTL_FILES := $(RTL_FILES) $(filter-out $(RTL_FILES),$(HOME_RTL_FILES))
+HOME_UNITS     := sf
+HOME_UNIT_TOP_sf := fau_home_sf_tb
+
+HOME_SIMS := $(BUILD)/home/tb/Vfau_home_tb $(foreach u,$(HOME_UNITS),$(BUILD)/home/unit/$(u)/Vunit) \
+             $(BUILD)/home/plug/Vfau_home_fau_tb
+
+# every list of both blocks runs even when an earlier one fails, and the last line counts them
+# all; the home node's lists run at the shipped size only
+test: $(BUILD)/tb/Vfau_tb $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vunit) $(if $(DEFINES),,$(HOME_SIMS))
 	rm -f $(BUILD)/summary
 	status=0; \
 	for u in $(UNITS); do \
@@ -73,7 +91,66 @@ test: $(BUILD)/tb/Vfau_tb $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vunit)
 	done; \
 	SUMMARY=$(BUILD)/summary dv/run_tests.sh $(BUILD)/tb/Vfau_tb $(TOP_LIST) \
 	  $(BUILD)/tb/logs || status=1; \
+	$(if $(DEFINES),,$(call home_lists,$(BUILD)/summary)) \
 	awk '{p += $$1; f += $$2} END {printf "%d passed, %d failed\n", p, f}' $(BUILD)/summary; \
+	exit $$status
+
+lint-home:
+	$(VERILATOR) --lint-only -Wall -Irtl $(DEFINES) rtl/lint.vlt $(HOME_RTL_FILES) --top-module fau_home_top
+	$(SLANG) -q --top fau_home_top $(DEFINES) $(HOME_RTL_FILES)
+	$(SLANG) -q --top fau_home_top $(DEFINES) -DSYNTHESIS --ignore-unknown-modules $(HOME_RTL_FILES)
+
+elab-home:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/elab_home.log -s $(HOME_ELAB)
+
+$(BUILD)/home/tb/Vfau_home_tb: $(HOME_RTL_FILES) $(HOME_CHK_FILES) $(HOME_TB_FILES)
+	mkdir -p $(BUILD)/home/tb
+	$(VERILATOR) --binary $(VFLAGS) --top-module fau_home_tb --Mdir $(BUILD)/home/tb -o Vfau_home_tb \
+	  $(HOME_RTL_FILES) -f dv/home/tb.f $(HOME_CHK_FILES) > $(BUILD)/home/tb/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/home/tb/build.log; exit 1; }
+
+$(BUILD)/home/plug/Vfau_home_fau_tb: $(PLUG_RTL_FILES) $(CHK_FILES) $(HOME_CHK_FILES) $(HOME_TB_FILES) $(TB_FILES) \
+                                    $(wildcard dv/home/plug/*)
+	mkdir -p $(BUILD)/home/plug
+	$(VERILATOR) --binary $(VFLAGS) --top-module fau_home_fau_tb --Mdir $(BUILD)/home/plug -o Vfau_home_fau_tb \
+	  $(PLUG_RTL_FILES) -f dv/home/fau_tb.f $(CHK_FILES) $(HOME_CHK_FILES) > $(BUILD)/home/plug/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/home/plug/build.log; exit 1; }
+
+$(BUILD)/home/unit/%/Vunit: $(HOME_RTL_FILES) $(HOME_CHK_FILES) $(wildcard dv/unit/home_*/*)
+	mkdir -p $(BUILD)/home/unit/$*
+	$(VERILATOR) --binary $(VFLAGS) --top-module $(HOME_UNIT_TOP_$*) -Idv/unit/home_$* --Mdir $(BUILD)/home/unit/$* \
+	  -o Vunit -f dv/unit/home_$*/home_$*.f > $(BUILD)/home/unit/$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/home/unit/$*/build.log; exit 1; }
+
+# the home node's lists, each adding its counts to the summary file given; the cases of
+# home_known.list are failing tests kept in the suite as known issues, reported but not counted
+define home_lists
+for u in $(HOME_UNITS); do \
+	  SUMMARY=$(1) dv/run_tests.sh $(BUILD)/home/unit/$$u/Vunit dv/tests/cases/home_$$u.list \
+	    $(BUILD)/home/unit/$$u/logs || status=1; \
+	done; \
+	SUMMARY=$(1) dv/run_tests.sh $(BUILD)/home/tb/Vfau_home_tb $(HOME_LIST) $(BUILD)/home/tb/logs || status=1; \
+	SUMMARY=$(1) dv/run_tests.sh $(BUILD)/home/plug/Vfau_home_fau_tb dv/tests/cases/home_fau.list \
+	  $(BUILD)/home/plug/logs || status=1; \
+	if grep -q '^[a-z]' dv/tests/cases/home_known.list; then \
+	  echo "known issues, not counted:"; \
+	  dv/run_tests.sh $(BUILD)/home/tb/Vfau_home_tb dv/tests/cases/home_known.list \
+	    $(BUILD)/home/known | sed 's/^/  /' || true; \
+	fi; \
+	if grep -q '^[a-z]' dv/tests/cases/home_fau_known.list; then \
+	  echo "known issues of the plugged FAU, not counted:"; \
+	  dv/run_tests.sh $(BUILD)/home/plug/Vfau_home_fau_tb dv/tests/cases/home_fau_known.list \
+	    $(BUILD)/home/plug_known | sed 's/^/  /' || true; \
+	fi;
+endef
+
+test-home: $(HOME_SIMS)
+	rm -f $(BUILD)/home/summary
+	mkdir -p $(BUILD)/home
+	status=0; \
+	$(call home_lists,$(BUILD)/home/summary) \
+	awk '{p += $$1; f += $$2} END {printf "home: %d passed, %d failed\n", p, f}' $(BUILD)/home/summary; \
 	exit $$status
 
 # lint, elaboration, the unit lists and a short top-level list at the reduced sizes
@@ -83,15 +160,19 @@ reduced:
 model:
 	command -v rumur > /dev/null || { apt-get update && apt-get install -y rumur; }
 	mkdir -p $(BUILD)/model
-	for m in fau_home fau_pipe; do \
+	for m in fau_home fau_pipe fau_home_node fau_home_pipe; do \
 	  rumur --deadlock-detection off --output $(BUILD)/model/$$m.c dv/protocol/$$m.m; \
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread; \
 	  if ! $(BUILD)/model/$$m > $(BUILD)/model/$$m.log 2>&1 || ! grep -q 'No error found' $(BUILD)/model/$$m.log; then \
 	    tail -40 $(BUILD)/model/$$m.log; exit 1; fi; \
 	done
 
+# the FAU's table, then the home node's, each with its own results; both run even when the first fails
 mutants: mutant-equiv
-	dv/mutants/run.sh $(BUILD)/mutants
+	status=0; \
+	dv/mutants/run.sh $(BUILD)/mutants || status=1; \
+	MUTANT_TABLE=$(CURDIR)/dv/mutants/home_mutants.tsv dv/mutants/run.sh $(BUILD)/mutants-home || status=1; \
+	exit $$status
 
 mutant-equiv:
 	dv/mutants/equiv.sh $(BUILD)/mutants/equiv
@@ -137,6 +218,18 @@ synth:
 	$(FLOW_MAKE) synth
 	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
 	syn/synth_units.py $(BUILD)/synth/reports/asap7/$(or $(DESIGN_NAME),fau_top)/base/synth_stat.txt
+
+# the home node's synthesis, timing before placement and cells per unit
+HOME_FLOW_MAKE = TMPDIR=/tmp $(MAKE) -C $(BUILD)/synth-home -f $(FLOW_HOME)/Makefile \
+                 DESIGN_CONFIG=$(CURDIR)/syn/home_config.mk WORK_HOME=. NUM_CORES=$(SYNTH_CORES) \
+                 $(if $(DEFINES),FAU_REDUCED=1)
+
+synth-home:
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
+	rm -rf $(BUILD)/synth-home && mkdir -p $(BUILD)/synth-home
+	$(HOME_FLOW_MAKE) synth
+	$(HOME_FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
+	syn/synth_units.py $(BUILD)/synth-home/reports/asap7/fau_home_top/base/synth_stat.txt
 
 # layout runs of the reduced-size build, one module each, one after another
 PNR_RUNS  ?= fau_sched fau_store_out fau_store_partial fau_store_tags fau_store_fill \
