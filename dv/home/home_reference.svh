@@ -3,8 +3,6 @@
 // requests to one line are serialized (section 2), and the outside models assert the coherence
 // invariants of a line after every change to it (section 4.1.3).
 class home_reference;
-  localparam longint WB_JUDGE_CYCLES = 64;
-
   home_config     cfg;
   home_mem_access mem;
   home_agent      agents[HOME_AGENTS];
@@ -12,8 +10,6 @@ class home_reference;
   line_data_t     golden[line_t];
   line_data_t     golden_prior[line_t];
   bit             uncertain[line_t];
-  // the home may drop a write-back whose agent is reset before the line table has judged it
-  longint         wb_taken_cycle[int][line_t];
   bit             touched[line_t];
   line_t          changed[$];
 
@@ -197,7 +193,6 @@ class home_reference;
   endfunction
 
   function void on_wb(home_wb_msg wb);
-    wb_taken_cycle[wb.agent][wb.line] = home_report::cycle;
     if (wb.dirty || uncertain.exists(wb.line)) begin
       set_golden(wb.line, wb.data);
       uncertain.delete(wb.line);
@@ -222,10 +217,6 @@ class home_reference;
     foreach (g.snoops[i]) lines.push_back(g.snoops[i].line);
     foreach (g.acks_open[line]) lines.push_back(line);
     foreach (open[k]) if (open[k].agent == a) lines.push_back(open[k].line);
-    if (wb_taken_cycle.exists(a)) begin
-      foreach (wb_taken_cycle[a][line])
-        if (home_report::cycle - wb_taken_cycle[a][line] < WB_JUDGE_CYCLES) lines.push_back(line);
-    end
     foreach (lines[i]) begin
       uncertain[lines[i]] = 1;
       touch(lines[i]);

@@ -816,8 +816,7 @@ class home_tests;
     env.drain();
   endtask
 
-  // a write-back taken whole just before its agent's reset may be dropped with the agent's other
-  // updates, and the line is served afterwards without a snoop of the reset agent hanging
+  // a write-back taken whole just before its agent's reset still reaches memory
   task reset_after_wb();
     line_t line = BASE + 42'h84;
     longint wbs;
@@ -827,6 +826,7 @@ class home_tests;
     for (int n = 0; n < 200 && env.wbs == wbs; n++) env.cycles(1);
     env.reset_agent(1, 20);
     settle(100);
+    expect_memory(line, "after a write-back taken before its agent's reset");
     share(2, line);
     env.drain();
   endtask
@@ -890,6 +890,7 @@ class home_tests;
     env.cycles(10);
     env.reset_agent(1, 20);
     settle(100);
+    expect_memory(line, "after a write-back taken before its agent's reset");
     share(2, line);
     env.drain();
   endtask
