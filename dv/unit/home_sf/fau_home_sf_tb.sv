@@ -626,6 +626,24 @@ module fau_home_sf_tb;
   endtask
 
   // reset and clearing, checked against the ready rise of the home node
+  localparam string ALL_TESTS[8] = '{
+      "random", "random_reset", "alloc_pair", "waiters", "replay", "sweep", "sweep_race", "clear"
+  };
+
+  task automatic run_test(string name);
+    case (name)
+      "random": test_random(1'b0);
+      "random_reset": test_random(1'b1);
+      "alloc_pair": test_alloc_pair();
+      "waiters": test_waiters();
+      "replay": test_replay();
+      "sweep": test_sweep();
+      "sweep_race": test_sweep_race();
+      "clear": test_clear();
+      default: env.error($sformatf("unknown test %s", name));
+    endcase
+  endtask
+
   task automatic reset_and_clear();
     int unsigned start;
     rst_n = 1'b0;
@@ -979,19 +997,17 @@ module fau_home_sf_tb;
     table_sf_lookup = '0;
     table_sf_update = '0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
-    reset_and_clear();
 
-    case (test_name)
-      "random": test_random(1'b0);
-      "random_reset": test_random(1'b1);
-      "alloc_pair": test_alloc_pair();
-      "waiters": test_waiters();
-      "replay": test_replay();
-      "sweep": test_sweep();
-      "sweep_race": test_sweep_race();
-      "clear": test_clear();
-      default: env.error($sformatf("unknown test %s", test_name));
-    endcase
+    // an empty name runs every test, each from its own reset
+    if (test_name == "") begin
+      foreach (ALL_TESTS[i]) begin
+        reset_and_clear();
+        run_test(ALL_TESTS[i]);
+      end
+    end else begin
+      reset_and_clear();
+      run_test(test_name);
+    end
 
     $display("results: %0d hit, %0d free, %0d victim, %0d none; %0d second results",
              env.count_kind[HOME_WAY_HIT], env.count_kind[HOME_WAY_FREE],
