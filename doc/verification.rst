@@ -655,3 +655,53 @@ Gate-level runs
 ``make gates`` runs the reduced-size netlist in two top-level tests and from
 an unknown state through reset (see ``doc/physical.rst``). The layout runs
 and their limits are described there too.
+
+Home node
+---------
+
+The home node has a testbench of its own (``dv/home``, top ``fau_home_tb``),
+written from ``doc/home_interface.rst``. Its reference follows the method of
+"Approaches to Stand-alone Verification of Multicore Microprocessor Caches"
+(sections 2 and 4.1.3): a golden value per line, set when the home takes an
+owner's dirty write-back or snoop hit, every fill beat compared with it, and
+the states of the agents checked for a single writer or several readers after
+every change. Every accepted request must get exactly one two-beat fill with
+the grant it asked for, unless its agent was reset. After draining, memory
+must equal the golden value of every line touched and the error log must be
+empty. A cycle watchdog fails a test whose request waits too long.
+
+============================  ==============================================================
+Model                         Behaviour and checks
+============================  ==============================================================
+cache agents (64)             a small cache each with INVALID, SHARED and OWNED lines, random
+                              ReadShared, ReadOwn, writes and evictions, silent drops of
+                              shared lines, random snoop and CompAck delays, write-backs that
+                              cross snoops, and a scripting interface for directed tests
+fabric                        one fill and one snoop queue per agent with random readies and
+                              delivery delays, fill beats of one agent checked in order
+memory                        40-cycle reads and writes by default, reads completing out of
+                              order, random backpressure, and checks of what the home sends:
+                              consecutive write beats, ids in range and not reused, at most
+                              32 writes, no read of a line while a write of it is open
+APB driver                    register reads and writes with ``PSLVERR`` checks
+============================  ==============================================================
+
+``rtl/chk/fau_home_top_chk.sv`` checks every port of the block in every test:
+transfers held until taken, nothing moving while ``home_ready`` is low, fill
+beats of one fill consecutive, fills and snoops only to ready agents, snoop
+ids and the CompAck window, memory ids, write beats and the read-after-write
+order. Each unit has its own bound checker.
+
+The snoop filter also has a unit testbench (``dv/unit/home_sf``) with its own
+reference of the arrays, claims and waiting lists and a stand-in for the line
+table.
+
+``fau_home_fau_tb`` (``dv/home/plug``) plugs the FAU's RTL into the home as
+agent 0 through per-agent queues, with the home's memory model and other
+agents reading the FAU's lines. The FAU's own requesters, scoreboard and
+reference model run unchanged, and an observer keeps the last value of every
+line that reached the home and checks every fill against it.
+
+Failing cases that are kept as known issues are in
+``dv/tests/cases/home_known.list`` and ``dv/tests/cases/home_fau_known.list``.
+``make test`` runs them and reports their results without counting them.

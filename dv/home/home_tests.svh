@@ -65,6 +65,7 @@ class home_tests;
       "evict_pool_empty":             evict_pool_empty();
       "write_buffer_full":            write_buffer_full();
       "wb_then_reread":               wb_then_reread();
+      "fill_pair_one_agent":          fill_pair_one_agent();
       "one_line_64_agents":           one_line_64_agents();
       "perf_random_grants":           perf_random_grants();
       "perf_first_fill":              perf_first_fill();
@@ -572,6 +573,19 @@ class home_tests;
   endtask
 
   // lines are asked for again while their write is still on its way to memory
+  // two fills for one agent in flight together, then nothing else to send
+  task fill_pair_one_agent();
+    line_t first = BASE + 42'h90;
+    line_t second = BASE + 42'h91;
+    home_request a;
+    home_request b;
+    a = env.agents[1].request(first, HOME_OP_READ_SHARED);
+    b = env.agents[1].request(second, HOME_OP_READ_SHARED);
+    env.wait_filled(a);
+    env.wait_filled(b);
+    env.drain();
+  endtask
+
   task wb_then_reread();
     int count = HOME_WRITES + 8;
     home_request r[$];
