@@ -33,13 +33,16 @@ ifeq ($(DESIGN_NAME),fau_store_partial)
 export CORE_UTILIZATION  = 35
 endif
 
-# eight macros take most of the banks' core, and at 40% detailed placement finds no
-# site for two wire buffers between them
-ifeq ($(DESIGN_NAME),fau_store_banks)
-export CORE_UTILIZATION  = 30
-endif
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
+
+# Eight macros take most of the banks' core. At 40% detailed placement finds no site for two
+# wire buffers between them, and with 2 um halos the power grid leaves an M2 channel above a
+# macro unconnected (PDN-0179), so the banks run has a larger core and wider halos.
+ifeq ($(DESIGN_NAME),fau_store_banks)
+export CORE_UTILIZATION  = 30
+export MACRO_PLACE_HALO  = 4 4
+endif
 export GDS_ALLOW_EMPTY   = fake.*
 
 # repair_timing fixes setup and hold over both corners, so hold is repaired where it is worst (BC).

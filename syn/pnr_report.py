@@ -62,6 +62,12 @@ def run_figures(folder):
     return result
 
 
+def last_stage(folder):
+    design = pathlib.Path(folder).name
+    logs = sorted((pathlib.Path(folder) / "logs" / "asap7" / design / "base").glob("[0-9]_*.log"))
+    return f"reached {logs[-1].stem}" if logs else "not started"
+
+
 def main(folders):
     if not folders:
         print("usage: pnr_report.py RUN_FOLDER...", file=sys.stderr)
@@ -79,6 +85,8 @@ def main(folders):
             r = run_figures(folder)
         except ReportError as error:
             print(f"{pathlib.Path(folder).name}: {error}", file=sys.stderr)
+            rows.append([pathlib.Path(folder).name] + ["-"] * (len(header) - 2)
+                        + [f"no, {last_stage(folder)}"])
             status = 1
             continue
         row = [r["run"], f"{r['cells']:.0f}", f"{r['macros']:.0f}", f"{r['core_area']:.0f}",
