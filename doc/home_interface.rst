@@ -356,8 +356,8 @@ These cases follow from the rules above:
 
 * If the recorded owner is reset after its hit or write-back has arrived, that
   data is kept and memory is not read.
-* A write-back whose two beats were both taken before the agent's ready fell
-  is kept like any other, and its data reaches memory.
+* Any other write-back whose two beats were both taken before the agent's
+  ready fell is kept like any other, and its data reaches memory.
 * A write-back of a reset requester that was kept for its CompAck is dropped,
   and memory keeps the data the requester was filled with.
 * A reset owner that kept a SHARED copy after a SHARE is not recorded as a

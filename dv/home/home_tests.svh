@@ -904,7 +904,11 @@ class home_tests;
     env.cycles(10);
     env.reset_agent(1, 20);
     settle(100);
-    expect_memory(line, "after a write-back taken before its agent's reset");
+    // the write-back waited for the CompAck of the reset requester's grant and goes with it, so
+    // memory keeps what the requester was filled with
+    if (env.mem.peek(line) != env.reference.golden_prior[line])
+      home_report::error($sformatf("memory of line %h is not the value the reset requester was filled with",
+                                   line));
     share(2, line);
     env.drain();
   endtask

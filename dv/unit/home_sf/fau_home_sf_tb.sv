@@ -61,6 +61,17 @@ module fau_home_sf_tb;
 
   always #1 clk = !clk;
 
+  // cycle watchdog, far beyond the longest run of every test, so a hang fails
+  localparam int unsigned WATCHDOG_CYCLES = 1_000_000;
+  int unsigned watchdog_cycles = 0;
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles == WATCHDOG_CYCLES) begin
+      $display("ERROR watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+      $finish;
+    end
+  end
+
   fau_home_sf dut (
       .clk                        (clk),
       .rst_n                      (rst_n),

@@ -4,7 +4,9 @@ Gersau-FAU is a far-atomics and synchronization unit for one home-node slice
 of a coherent many-core fabric. It executes RISC-V style AMOs on 32 and 64
 bits, 64- and 128-bit compare-and-swap, hardware barriers and WAITNE waits,
 one per cycle, on lines that it owns. Its ownership agent obtains those lines
-from the home node. The RTL is SystemVerilog for ASAP7 at 400 MHz.
+from the home node. The RTL is SystemVerilog for ASAP7 at 400 MHz. The
+repository also holds the home node that the FAU plugs into, a block of its
+own described under Home node below.
 
 ```
  APB <--> fau_regs              request flits              responses
@@ -70,15 +72,16 @@ make lint elab mutants coverage formal test reduced
 
 | target      | what it does                                                     |
 |-------------|------------------------------------------------------------------|
-| `lint`      | Verilator `-Wall` and slang on the shipped build, waivers in `rtl/lint.vlt` |
-| `elab`      | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `test`      | top-level and unit testbenches, every line of `dv/tests/cases/*.list` |
-| `mutants`   | the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/`, and the equivalence proof of each waived one (`mutant-equiv`) |
+| `lint`      | Verilator `-Wall` and slang on the shipped build of both blocks, waivers in `rtl/lint.vlt` |
+| `elab`      | Yosys reads each whole block and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `test`      | top-level and unit testbenches of both blocks, every list of `dv/tests/cases/` for the shipped build, and the known-issue lists `home_known.list` and `home_fau_known.list`, which it runs and reports without counting |
+| `mutants`   | the planted faults of `dv/mutants/mutants.tsv` (FAU) and `dv/mutants/home_mutants.tsv` (home node), each on a copy of `rtl/`, and the equivalence proof of each waived one (`mutant-equiv`) |
 | `formal`    | SymbiYosys proofs of `dv/formal/*.sby` at reduced sizes |
 | `coverage`  | line and branch coverage of `rtl/` over every test list, at least 90% |
-| `reduced`   | `lint`, `elab`, the unit lists and `dv/tests/cases/top_reduced.list` on the reduced-size build (`REDUCED=1`, in `build/reduced`) |
-| `model`     | the two Murphi models (outside CI)                               |
-| `synth`     | OpenROAD flow synthesis for ASAP7, timing before placement and cells per unit (outside CI) |
+| `reduced`   | `lint` and `elab` of both blocks, the FAU's unit lists and `dv/tests/cases/top_reduced.list` on the reduced-size build (`REDUCED=1`, in `build/reduced`) |
+| `model`     | the four Murphi models, two of each block (outside CI)           |
+| `synth-home` | synthesis of the home node, as `synth` does for the FAU (outside CI) |
+| `synth`     | OpenROAD flow synthesis for ASAP7, timing before placement, paths between units and cells per unit (outside CI) |
 | `pnr`       | OpenROAD flow layout of the reduced-size build, one run per module, and the figures of every run (outside CI) |
 | `gates`     | the reduced-size netlist in two top-level tests and a reset from unknown state (outside CI) |
 
@@ -103,34 +106,58 @@ the requirements.
 | cover points of the test plan | every point reached or excluded with a reason | every point reached, 31 excluded | `make coverage` |
 | protocol model `fau_home` | no violation | 412,115 states, no error | `make model` |
 | pipeline model `fau_pipe` | no violation | 677,724 states, no error | `make model` |
-| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | +160.1 ps (438,101 cells, 29 macros) | `make synth` |
-| gate-level netlist, reduced size, `directed_amoadd` seed 1 and `rand_amoadd_few_lines` seed 11 | pass | both pass against the reference model | `make gates` |
+| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | +262.7 ps (434,309 cells, 29 macros) | `make synth` |
+| gate-level netlist, reduced size, `directed_amoadd` seed 1 and `rand_amoadd_few_lines` seed 11 | pass | not run on this release, both passed on the RTL before the last changes | `make gates` |
 | gate-level netlist from unknown state, control outputs after reset | known on every cycle | known on every cycle, `fau_ready` set | `make gates` |
 
-The figures of `make model`, `make synth` and `make gates` were measured on
-the RTL before the last changes to the scheduler's issue order, snoop bank
-hold and line table and to the store's bank arbitration. The other figures
-were measured on this release.
+The figures were measured on this release, except the two gate-level tests
+in Verilator. `make model`, `make synth` and `make gates` were run again after
+the last changes to the scheduler and the store's bank arbitration. Both
+models gave the same state counts as before. The worst setup slack of
+`make synth` went from +160.1 ps to +262.7 ps and its cell count from 438,101
+to 434,309, with the port budgets of the current constraints. `make gates`
+synthesized the reduced-size netlist and passed the run from unknown state
+in Icarus. Its Verilator build of the netlist was stopped after 9 of 128
+files to keep memory free for other work, so `directed_amoadd` and
+`rand_amoadd_few_lines` were not run on this netlist, and their figure is
+from the RTL before those changes.
 
 ## Layout runs
 
 The whole block is too large for one layout run. The reduced-size build
-(`FAU_REDUCED=1`) synthesizes to 172,518 cells, the shipped build to 438,101,
-and the flow routes about 30,000 cells an hour here. `make pnr` therefore
-lays out the reduced-size build module by module, one run after another: the
-scheduler, the synchronization unit, ingress, egress, the ALU, the agent and
-the register file as units, and the store as its five submodules, because its
-line-wide paths do not shrink with the table sizes. Every run is below 40,000
-cells before placement, and `PNR_RUNS` selects runs. Each run times its ports
-with the external delays of `syn/constraint.sdc`, so paths between units are
-timed whole only before placement (`make synth`). The flow settings are
-described in `doc/physical.rst`.
+(`FAU_REDUCED=1`) synthesizes to 172,537 cells, the shipped build to
+434,309, and the flow routes about 30,000 cells an hour here. `make pnr`
+therefore lays out the reduced-size build module by module, one run after
+another: the scheduler, the synchronization unit, ingress, egress, the ALU,
+the agent and the register file as units, and the store as its five
+submodules, because its line-wide paths do not shrink with the table sizes.
+Every run is below 40,000 cells before placement, and `PNR_RUNS` selects
+runs. Each run times its ports with the budgets of `syn/constraint.sdc`,
+counted from the clock pin of one of its own flops, so the parts of a path
+between units add up to the period with a wire allowance of 100 ps per
+crossing. The constraints and flow settings are described in
+`doc/physical.rst`.
 
-Figures of `make pnr` (slack in ps, after detailed routing, with the flow's
-extracted parasitics). Total negative slack is 0 at both corners in every run
-listed. A run is clean when every net is routed, the router reports no
-violation and no corner has negative slack. Cells include the hold buffers
-that the module cut makes necessary (see `doc/physical.rst`).
+Runs of `make pnr` under the current constraints. A run is clean when every
+net is routed, the router reports no violation and no corner has negative
+slack. A run that did not finish is given with the figures of the last stage
+it completed, from the flow's reports.
+
+| run | attempts | how far it got | figures | clean |
+|-----|---------:|----------------|---------|-------|
+| `fau_store_banks` | 3 | detailed routing, first pass at 30% (850 violations open) | after clock tree synthesis no setup violation and 3,421 hold buffers; after global routing worst setup slack +15.2 ps over both corners, no hold violation, 231 more hold buffers, 32% utilization | not finished |
+| `fau_store_partial` | 2 | global routing | after clock tree synthesis, with the bank request and grant ports still at the default budget: worst setup slack -778.7 ps (`merge_ok`, 1,049 endpoints), no hold violation and no hold buffer, insertion delay 205 to 239 ps at WC | not finished |
+| `fau_store_out` | 0 | not started | | not run |
+| `fau_agent` | 1 | global routing, stopped to leave the machine to the ingress run | after clock tree synthesis worst setup slack -362.2 ps (`agent_store_fill_valid`, 309 endpoints), 1 hold buffer against 5,049 under the earlier port delays | not clean |
+| `fau_ingress` | 1 | finished | 14,055 cells, 9 macros, core 8,940 um2, 43.2% utilization; WC setup +436.1, WC hold +73.1, BC setup +725.3, BC hold +1.6 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
+
+The nine runs below were laid out before the current constraints, with 500 ps
+of external delay on every port counted from the ideal clock edge, and their
+cells include the hold buffers that those port delays made necessary. Of
+them, only ingress and the agent were laid out again under the current
+constraints (above). Under the current budgets the runs of the scheduler, the
+ALU, the agent, the tags and the fill buffer hold ends of the connections
+that do not fit (see Known issues).
 
 | run | cells | macros | core area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | clean |
 |-----|------:|-------:|----------------:|------------:|---------:|--------:|---------:|--------:|----:|---------:|-------|
@@ -144,75 +171,88 @@ that the module cut makes necessary (see `doc/physical.rst`).
 | `fau_store_tags` | 13,971 | 8 | 7,905 | 43.9% | +130.5 | +66.5 | +833.6 | +33.1 | 0 | 0 | yes |
 | `fau_store_fill` | 8,964 | 0 | 2,243 | 49.1% | +798.4 | +46.2 | +1,172.4 | +28.1 | 0 | 0 | yes |
 
-`fau_sync`, `fau_store_fill` and `fau_regs` were laid out before
-`syn/hold_repair.tcl` raised the resizer's buffer limit, which they did not
-reach. The `fau_sync` run predates the coverage pragmas in `fau_sync.sv`,
-which change no logic. `fau_store_banks`, `fau_store_out` and `fau_store_partial` are missing from
-the table (see Known issues).
-
-Cells per unit before placement, from `make synth FAU_REDUCED=1` (reduced
-size) and `make synth` (shipped size), on the RTL before the last changes to
-the scheduler and the store's bank arbitration. Macros count as cells.
+Cells per unit before placement, on this release. The shipped size is from
+`make synth`, the reduced size from the synthesis that `make gates` runs, the
+same flow run as `make synth FAU_REDUCED=1`. Macros count as cells.
 
 | unit | cells, reduced | flops | macros | area (um2) | cells, shipped | flops | area (um2) |
 |------|------:|------:|-------:|-----------:|------:|------:|-----------:|
 | `fau_ingress` | 10,612 | 1,596 | 9 | 3,535.8 | 11,820 | 1,772 | 4,120.4 |
-| `fau_sched` | 14,188 | 1,677 | 0 | 1,816.7 | 104,663 | 10,393 | 12,759.3 |
-| `fau_alu` | 10,074 | 1,828 | 0 | 1,492.4 | 11,085 | 1,875 | 1,589.9 |
-| `fau_store` | 79,502 | 7,690 | 16 | 22,562.9 | 161,843 | 19,043 | 33,208.1 |
-| `fau_store_tags` (tags and state) | 10,003 | 1,368 | 8 | 3,125.4 | 41,628 | 6,425 | 7,479.6 |
-| `fau_store_banks` | 7,588 | 51 | 8 | 11,681.0 | 7,728 | 51 | 11,700.7 |
+| `fau_sched` | 13,935 | 1,681 | 0 | 1,814.0 | 103,113 | 10,398 | 12,663.4 |
+| `fau_alu` | 10,117 | 1,828 | 0 | 1,497.6 | 11,023 | 1,875 | 1,603.4 |
+| `fau_store` | 79,641 | 7,698 | 16 | 22,629.1 | 162,219 | 19,051 | 33,249.5 |
+| `fau_store_tags` (tags and state) | 9,928 | 1,368 | 8 | 3,121.3 | 41,018 | 6,425 | 7,410.8 |
+| `fau_store_banks` | 7,631 | 59 | 8 | 11,722.4 | 7,948 | 59 | 11,735.3 |
 | `fau_store_fill` | 6,526 | 1,136 | 0 | 918.4 | 6,624 | 1,142 | 934.1 |
-| `fau_store_partial` | 18,031 | 1,681 | 0 | 2,256.7 | 48,403 | 4,996 | 5,957.2 |
-| `fau_store_out` (outbound path) | 37,354 | 3,454 | 0 | 4,581.3 | 57,460 | 6,429 | 7,136.5 |
-| `fau_agent` | 4,885 | 1,134 | 2 | 1,196.2 | 18,700 | 3,563 | 3,053.6 |
-| `fau_sync` | 18,598 | 3,144 | 2 | 4,257.9 | 94,476 | 10,133 | 14,097.3 |
-| `fau_egress` | 17,353 | 3,442 | 0 | 2,494.8 | 17,438 | 3,442 | 2,497.6 |
+| `fau_store_partial` | 18,198 | 1,681 | 0 | 2,285.3 | 49,095 | 4,996 | 6,030.9 |
+| `fau_store_out` (outbound path) | 37,358 | 3,454 | 0 | 4,581.6 | 57,534 | 6,429 | 7,138.4 |
+| `fau_agent` | 4,885 | 1,134 | 2 | 1,196.2 | 18,811 | 3,563 | 3,051.1 |
+| `fau_sync` | 18,554 | 3,144 | 2 | 4,257.9 | 91,988 | 10,133 | 13,743.6 |
+| `fau_egress` | 17,487 | 3,442 | 0 | 2,501.8 | 17,259 | 3,442 | 2,485.6 |
 | `fau_regs` | 17,271 | 3,033 | 0 | 2,373.5 | 18,032 | 3,037 | 2,431.6 |
-| `fau_top` | 172,518 | 23,555 | 29 | 39,736.0 | 438,101 | 53,272 | 73,765.4 |
+| `fau_top` | 172,537 | 23,567 | 29 | 39,811.8 | 434,309 | 53,285 | 73,356.3 |
 
-In the shipped build the scheduler's line table holds 88,294 of its cells. In the reduced-size build the response queue of egress (16 responses in
-flops, 12,509 cells) and the region table of the register file are as large
-as the scheduler, because neither is scaled by `FAU_REDUCED`.
+In the shipped build the scheduler's line table holds 88,946 of its cells. In
+the reduced-size build the response queue of egress (16 responses in flops)
+and the region table of the register file are as large as the scheduler,
+because neither is scaled by `FAU_REDUCED`.
 
 ## Known issues
 
 No known issue corrupts data, hangs the block or leaves out a feature of the
 requirements.
 
-- `make pnr` is not clean on every module. Of its twelve runs, the ones in the
-  table under Layout runs routed clean. Two runs missed in two attempts each:
-  - `fau_store_banks` (7,588 cells before placement, eight macros): detailed
-    placement found no site for two wire buffers between the macros at a 40%
-    core, and at a 30% core the 13,693 hold buffers that clock tree synthesis
-    added for its ports did not fit (2,390 cells unplaced).
-  - `fau_store_out` (37,354 cells before placement): the first run was
-    stopped in global placement for lack of time. The second reached global
-    routing with 27,839 hold buffers added for its ports, a worst setup slack
-    of +624.4 ps at WC and no hold violation after repair, at 60% utilization,
-    and its detailed routing was killed for lack of memory (13.1 GB) at 70% of
-    the first pass, with the scheduler and egress runs beside it.
-- The run of `fau_store_partial` is not reported. Its first attempt stopped
-  in pin placement (3,251 port bits on the edge of a 40% core), and its second,
-  at the 35% core now in `syn/config.mk`, was still in detailed routing when
-  these results were recorded. The first attempt of `fau_ingress` stopped at
-  the resizer's buffer limit, and its second, with `syn/hold_repair.tcl`, is
-  the one in the table.
-- Each module of `make pnr` is laid out with 500 ps of external delay on
-  every port, so paths that cross units are timed with wires only in a layout
-  of the whole block, which was not run. The hold buffers on module ports
-  (for example 5,049 of the agent's 11,199 cells) come from timing the ports
-  against the ideal clock and would not be needed in the block.
-- The three largest units are big for their job: the scheduler has 104,663
-  cells, the store 161,843 and the synchronization unit 94,476 (`make synth`,
+- Sixteen connections between units do not fit their budgets in `make synth`
+  (listed with their parts in `doc/physical.rst`, Paths between units). The
+  longest runs from the store's fold slot register through the outbound
+  path, the bank arbiter and the ALU's stall into the scheduler's issue pick
+  and next-head update: 2.23 ns before placement across five layout runs,
+  where the budgets leave 2.1 ns after four wire allowances. Inside the
+  scheduler, the path from the bank hold to the next-head update takes
+  2,057 ps of a 1,200 ps budget. Several store submodules also answer each
+  other's lookups in the same cycle (tags, partial sums and outbound path).
+  Each of these needs a register at the boundary or logic moved across it,
+  which this release does not have, so the module runs that hold such a port
+  cannot close setup on it under the current budgets.
+- `make pnr` is not clean on every module. Of its twelve runs, only
+  `fau_ingress` has been laid out to the end under the current constraints,
+  and it is clean. These runs were made:
+  - `fau_store_banks`: the first attempt stopped in floorplanning, because
+    the power grid left an M2 channel above a macro unconnected with 2 um
+    halos (PDN-0179). The second was stopped in clock tree synthesis when the
+    budgets of the bank requests and grants were added, since the arbiter's
+    request-to-grant path had no budget before. The third, with 4 um halos,
+    reached detailed routing with no setup or hold violation after global
+    routing. It was stopped at 30% of the router's first pass, at 12 GB of
+    memory and with too little time left to finish.
+  - `fau_store_partial`: the first attempt reached global routing and was
+    stopped to correct the port list of the bank requests. Clock tree
+    synthesis left no hold violation and added no hold buffer, where port
+    delays counted from the ideal edge had needed 13,693 in the banks and
+    27,839 in the outbound path. Setup failed by 778.7 ps on the lookups that
+    the partial sums answer in the same cycle (`merge_ok`, `snp_acc`), which
+    do not fit their budgets. The second attempt was stopped in
+    floorplanning to free the machine for `make gates`.
+  - `fau_store_out` was not run. It must run alone and needs more than an
+    hour, and no such window was left.
+  - Of the nine runs clean under the earlier port delays, only `fau_ingress`
+    and `fau_agent` were run again (see Layout runs). After clock tree
+    synthesis the agent's run fails setup by 362.2 ps on
+    `agent_store_fill_valid`, an end of the agent-to-fill connection that
+    does not fit. The runs of the scheduler, the ALU, the tags and the fill
+    buffer also hold ends of such connections and are expected to fail setup
+    on those ports until the RTL is changed.
+- The two gate-level tests of `make gates` in Verilator (`directed_amoadd`
+  and `rand_amoadd_few_lines`) were not run on the netlist of this release.
+  The build was stopped after 9 of its 128 files to keep memory free for
+  other work. The run from unknown state in Icarus passed on this netlist.
+- The three largest units are big for their job: the scheduler has 103,113
+  cells, the store 162,219 and the synchronization unit 91,988 (`make synth`,
   before placement), mostly wide multiplexers over the 64 line-table entries,
   the 512 store locations and the 256 wait entries.
 - `make synth` maps the design module by module. Flat synthesis did not
   finish: ABC mapping of the flattened netlist (about 358,000 generic cells)
-  ran for 25, 40 and 75 minutes in three attempts without completing. The
-  longest path before placement runs from the store's fold slot register
-  through the bank hold into the scheduler's issue pick and next-head update
-  (2.33 ns of 2.5 ns).
+  ran for 25, 40 and 75 minutes in three attempts without completing.
 - Three proofs are bounded or split. Per-line order in the scheduler holds to
   depth 8 only, which does not fill the line table. The ALU's write to an
   owned location holds to depth 18, which covers only the first writes after
@@ -227,3 +267,134 @@ requirements.
   and its mutated copy from reset (`make mutant-equiv`), not by eqy. eqy
   compares partitions from any state of the mutated copy, and M26 is
   equivalent only in states reachable from reset.
+
+## Home node
+
+`fau_home_top` is a directory home node with a snoop filter for one slice of
+the last-level cache, the first companion block of the FAU. Caching agents
+ask it for lines with ReadShared and ReadOwn, it records in its snoop filter
+which of the 64 agents hold each line, snoops the holders when another agent
+asks, and reads and writes memory. The FAU plugs in as one agent by wiring.
+It is a block of its own: package `rtl/fau_home_pkg.sv`, file list
+`rtl/fau_home.f`, specification `doc/home_interface.rst`, microarchitecture
+`doc/home_architecture.rst`, protocol models `doc/home_protocol.rst`, and its
+own testbench (`dv/home`) and lists (`dv/tests/cases/home*.list`). It shares
+only the RAM, FIFO, arbiter and reset synchronizer wrappers with the FAU, and
+builds and tests without it. The home node is under development: the
+features and results below are those that run today, and Known issues lists
+what does not.
+
+```
+ agents: request, CompAck, write-back      snoop response         APB
+            |                                   |                   |
+            v                                   v                   v
+      fau_home_ingress ----------------> fau_home_snoop      fau_home_regs
+       | request buffer  write-back beats  ^   | hit data      error log,
+       v                        |          |   v               counters
+      fau_home_table <------- write-back   |  fau_home_data --> fill channel
+       | CAM, per-line queues,   headers --+   fill buffer,
+       | one transaction per line              write buffer
+       |        ^                                 ^    |
+       v        |                                 |    v
+      fau_home_sf                               fau_home_mem <--> memory
+       4,096 entries, claims, sweep             tracked writes
+```
+
+### Features
+
+Each feature is exercised by the tests named beside it against the testbench's
+reference (a golden value per line, single writer and several readers over
+the agents' states, every fill checked, every request answered once).
+
+| feature | tests |
+|---------|-------|
+| Request channel, 128-entry request buffer, per-line queues through a 64-entry line table with its CAM, served in arrival order | `one_line_64_agents`, `rand_few_lines`, `rand_64_agents` |
+| Every row of the grant table (ReadShared and ReadOwn against no holder, sharers, another owner with hit or miss, the requester as owner) | `grant_*` (12 tests) |
+| Snoop filter of 4,096 entries (512 sets of 8 ways) in 64 `fakeram7_128x64` macros through the wrapper, four banks, pseudo-LRU, claims, stale-read replay, oldest-first waiting allocations | `sf_same_set_consecutive`, `sf_same_set_full`, `sf_set_all_busy`, `rand_one_set`, `dv/unit/home_sf` |
+| Snoop filter evictions of owned and shared lines, with the owner's write-back crossing the eviction's snoop, and the eviction pool | `evict_owned`, `evict_shared`, `sf_evict_owned`, `sf_evict_shared`, `evict_owned_crossing_wb`, `evict_pool_empty` |
+| Write-backs that join a transaction, overtake their CompAck or take a write-back pool entry, with the recorded entry judging them | `wb_overtakes_compack`, `owner_rerequest_before_wb`, `owner_rerequest_behind`, `general_pool_full_wb`, `grant_owned_own_miss` |
+| Snoop engine: fan-out to every holder, one snoop per cycle, per-agent fabric readies, response checks and hit data capture | `readown_many_sharers`, `grant_owned_shared_hit_keep`, `rand_64_agents` |
+| Data path: two-beat fills and write-backs, 16-line write buffer, fill buffer per line table entry, copy of hit data for memory | `write_buffer_full`, `clean_wb_after_forward`, `rand_mem_backpressure` |
+| Memory interface: 32 tracked writes, reads after every tracked write of their line, out-of-order read data | `wb_then_reread`, `perf_random_grants`, `rand_mem_backpressure` |
+| Agent reset: queued requests completed without a fill, the reset requester's transaction completed, snoops counted as answered, fills withdrawn, the sweep | `reset_agent_mid_traffic`, `reset_queued_request`, `reset_requester_owner_wb`, `reset_owner_snoop_pending`, `reset_requester_fill_pending`, `reset_wb_before_compack`, `reset_first_cycle`, `plug_fau_reset` |
+| Home reset with every agent, `home_ready` 136 cycles after the release | `reset_home_mid_traffic`, `reset_first_cycle` |
+| Protocol errors logged (eight entries, lost count, interrupt), the message dropped | `err_opcode`, `err_not_ready`, `err_ack`, `err_wb_owner`, `err_wb_beat`, `err_snp_id`, `err_snp_agent`, `err_snp_beat`, `err_log_overflow` |
+| APB4 register file with counters, described for software in `sw/fau_home_regs.h` | `regs_reset_values`, `regs_access`, `regs_counters` |
+| The FAU's RTL plugged in as agent 0 with its own reference model, beside other agents | `plug_directed_amoadd`, `plug_rand_atomics`, `plug_shared_readers`, `plug_idle_fill_latency` (`dv/tests/cases/home_fau.list`) |
+
+Bound checkers in `rtl/chk/fau_home_*` run in every test: one per unit and
+`fau_home_top_chk` on every port of the block.
+
+### Results
+
+| figure | target | measured | make target |
+|--------|--------|----------|-------------|
+| uniform random requests over 8,192 lines from 64 agents, 40-cycle memory, grants per cycle | at least 0.45 | 0.478 | `make test` (perf_random_grants) |
+| first fill beat of a request for an unheld line, idle home, cycles after acceptance | at most 52 (memory 40 plus 12) | 52, and 52 with the FAU as requester | `make test` (perf_first_fill, plug_idle_fill_latency) |
+| 64 agents asking for ownership of one line | served in arrival order | in arrival order, 38.9 cycles per grant | `make test` (one_line_64_agents) |
+| FAU random lines through the home, ops per cycle | at least 0.45 | 0.419 (missed, see Known issues) | `make test` (plug_perf_random_lines, known list) |
+| home node tests | all pass | 86 passed, 0 failed (10 snoop filter unit, 67 top-level, 9 with the FAU plugged in), and 3 known-issue cases failing | `make test` |
+| message model `fau_home_node` | no violation | 393,104 states, no error | `make model` |
+| pipeline model `fau_home_pipe` | no violation | 541,176 states, no error | `make model` |
+| planted faults of `dv/mutants/home_mutants.tsv` | every row killed, at most two waived | the 21 rows run all killed, 9 rows survive and are left out of the run (missed, see Known issues) | `make mutants` |
+| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -1,915.9 ps (599,354 cells, 72 macros, missed, see Known issues) | `make synth-home` |
+
+Cells per unit before placement, from `make synth-home` at the shipped size,
+run on the RTL before the last changes to the miss latency path and the
+sweep. Macros count as cells.
+
+| unit | cells | flops | macros | area (um2) |
+|------|------:|------:|-------:|-----------:|
+| `fau_home_ingress` | 31,040 | 2,912 | 0 | 3,621.2 |
+| `fau_home_table` | 336,640 | 23,478 | 0 | 38,513.7 |
+| `fau_home_sf` | 74,646 | 11,354 | 64 | 32,345.6 |
+| `fau_home_snoop` | 95,942 | 12,333 | 0 | 12,480.6 |
+| `fau_home_data` | 13,368 | 2,414 | 8 | 3,887.5 |
+| `fau_home_mem` | 42,279 | 8,489 | 0 | 6,303.2 |
+| `fau_home_regs` | 5,401 | 693 | 0 | 719.0 |
+| `fau_home_top` | 599,354 | 61,684 | 72 | 97,877.5 |
+
+### Known issues
+
+- A write-back whose two beats were taken just before its agent's ready fell
+  can be dropped: the line table judges it a few cycles later against an entry
+  from which the reset agent has already been removed, so the agent's last
+  update does not reach memory. The specification keeps such a write-back.
+  `reset_after_wb` (`dv/tests/cases/home_known.list`) and `plug_fau_reset`
+  seed 2 (`dv/tests/cases/home_fau_known.list`) fail on it and are run by
+  `make test` as known issues, not counted.
+- The FAU's random-lines target does not hold through the home node: 0.419
+  ops per cycle against at least 0.45 (plug_perf_random_lines, in the known
+  list). The FAU's ReadOwns wait at the home's request channel in about 58%
+  of the cycles, because each of its misses holds a general line table entry
+  from lookup to CompAck and the 44 general entries run out. No attempt at
+  closing it has been made yet.
+- The home node does not meet 400 MHz before placement. `make synth-home`
+  gives a worst setup slack of -1,915.9 ps at the slow corner. The worst
+  path is the write-back ready chain: the line table's header stage decides
+  `table_data_wb_ready` from its CAM match and the transactions' judgement,
+  and that ready passes combinationally through the data path and ingress to
+  `home_agent_wb_ready`. Write-back beats from ingress into the data path
+  (-803.5 ps), ingress into the snoop engine (-397.0 ps) and the line table
+  into ingress (-16.0 ps) also miss. They need registered readies or skid
+  buffers between the units, which the RTL does not have yet.
+- The line table is large for its job: 336,640 of the home node's 599,354
+  cells (`make synth-home`), mostly the 64 transaction instances with their
+  recorded 64-agent entries and the 64-way picks.
+- The home node's RTL has no coverage run, no SymbiYosys proof and no layout
+  run, and `make reduced` runs only its lint and elaboration at the reduced
+  size. Its reduced-size list `dv/tests/cases/home_reduced.list` is run only
+  by hand.
+- Nine of the home node's 30 planted faults survive their tests and are left
+  out of `make mutants` (`HOME_MUTANTS_OPEN` in the Makefile), so the home
+  node's mutant run is incomplete. M08, M20 and M31 change the reset value of
+  a register that is rewritten in the first cycle, and look equivalent from
+  reset because no transfer is taken before `home_ready` rises. M06 shows a
+  snoop to an agent whose queue is not ready, which costs a cycle but loses
+  nothing. M12, M14, M16, M24 and M26 have not been analysed yet. None has a
+  proof or a catching test. M07 did not build and left the table, and M31 was
+  drawn in its place.
+- Both home protocol models are small (three agents and two lines, one set
+  of two ways), and leave out beats, memory order, the write buffer, the home
+  reset and the order among several waiters of one set
+  (see `doc/home_protocol.rst`).
