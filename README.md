@@ -285,19 +285,20 @@ features and results below are those that run today, and Known issues lists
 what does not.
 
 ```
- agents: request, CompAck, write-back      snoop response         APB
-            |                                   |                   |
-            v                                   v                   v
-      fau_home_ingress ----------------> fau_home_snoop      fau_home_regs
-       | request buffer  write-back beats  ^   | hit data      error log,
-       v                        |          |   v               counters
-      fau_home_table <------- write-back   |  fau_home_data --> fill channel
-       | CAM, per-line queues,   headers --+   fill buffer,
-       | one transaction per line              write buffer
-       |        ^                                 ^    |
-       v        |                                 |    v
-      fau_home_sf                               fau_home_mem <--> memory
-       4,096 entries, claims, sweep             tracked writes
+ request, CompAck, write-back             snoop response, snoop       APB
+            |                                      |                  |
+            v                                      v                  v
+      fau_home_ingress                       fau_home_snoop      fau_home_regs
+       | request buffer,                        ^    | hit data    error log,
+       | CompAck      write-back beats          |    v             counters
+       |         +----------------------> fau_home_data ------> fills
+       v         |                          fill buffer,
+      fau_home_table <-- write-back headers  write buffer
+       | CAM, per-line queues,                 ^    |
+       | one transaction per line, jobs        |    v
+       v                                     fau_home_mem <----> memory
+      fau_home_sf                             tracked writes
+       4,096 entries, claims, sweep
 ```
 
 ### Features
