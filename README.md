@@ -385,7 +385,8 @@ sweep. Macros count as cells.
 - The home node's RTL has no coverage run, no SymbiYosys proof and no layout
   run, and `make reduced` runs only its lint and elaboration at the reduced
   size. Its reduced-size list `dv/tests/cases/home_reduced.list` is run only
-  by hand.
+  by hand. On its last run 17 of its 18 cases passed and `reset_after_wb`
+  failed, as at the shipped size.
 - Nine of the home node's 30 planted faults survive their tests and are left
   out of `make mutants` (`HOME_MUTANTS_OPEN` in the Makefile), so the home
   node's mutant run is incomplete. M08, M20 and M31 change the reset value of
