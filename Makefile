@@ -26,6 +26,14 @@ SLANG      ?= slang
 RTL_FILES  := $(shell cat rtl/fau.f)
 CHK_FILES  := $(filter-out rtl/chk/fau_home_%,$(wildcard rtl/chk/*.sv))
 TB_FILES   := $(filter-out +%,$(shell cat dv/tb/tb.f)) $(wildcard dv/tb/*.svh)
+# the simulators' C++ goes through ccache where the machine has it, so that the mutant
+# builds, which differ from the unmutated ones in one file, recompile only that part
+ifneq ($(shell command -v ccache),)
+export OBJCACHE       ?= ccache
+export CCACHE_DIR     ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 VFLAGS     := --timing --assert -Wno-fatal -Irtl -CFLAGS -O1 --timescale 1ns/1ps \
               --x-assign unique --x-initial unique $(DEFINES) -j $(JOBS)
 
