@@ -244,6 +244,9 @@ A memory read carries the id of the line table entry that asked for it (0 to
 63), and its two beats may arrive interleaved with those of other reads. A
 memory write carries an id from 0 to 31 and two beats, beat 0 then beat 1, in
 consecutive transfers. Every write gets one response with its id, in any order.
+The memory must apply two writes of one line in the order in which it took
+them, because the home can send a second write of a line before the response
+to the first.
 The home reads a line from memory only when no write of that line is
 outstanding, counted from the home's decision to write until the write
 response, so a read always returns the data last written. The home takes read
