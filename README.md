@@ -64,7 +64,13 @@ and the testbench, proofs and cover points in `doc/verification.rst`.
 
 The tools are those of the project's machine image: Verilator 5.052, Yosys
 with `read_slang`, slang, and for `make model` the Debian package rumur, which
-the target installs if it is missing.
+the target installs if it is missing. Where ccache is installed the simulators'
+C++ is compiled through it, which lets each planted fault of `make mutants`
+recompile only the part of the model that it changes. `dv/run_tests.sh` runs
+the cases of a list side by side, half as many as the machine has cores unless
+`TEST_JOBS` says otherwise. `.ci/run` installs ccache, runs `lint` and `elab`,
+and then three groups of targets in parallel (`test` then `mutants`,
+`coverage` then `formal`, and `reduced`).
 
 ```
 make lint elab mutants coverage formal test reduced
