@@ -649,6 +649,114 @@ and ``a_released_line_gone`` look for, but not the handshakes that link them.
 The whole store was not proved, because it needs about 20 cycles to reach the
 first snoop answer and PDR did not close on its 1,000 to 1,800 latches.
 
+Home node proofs
+~~~~~~~~~~~~~~~~
+
+The home node's proofs follow the same rules and read the reduced build of
+``rtl/fau_home_pkg.sv`` (16 line table entries, 16 snoop filter sets of 8
+ways, 16 request buffer entries, 8 tracked writes and 4 write buffer lines).
+Where a harness needs the same neighbour rules for two proofs, they are kept
+in one environment module (``fau_home_mem_env``, ``fau_home_sf_env``,
+``fau_home_table_env``). In the snoop filter proofs the tag and vector RAMs
+are cut, so every read returns free tags, states and holders. In the line
+table proofs the 16 transactions are cut, so their requests, ends and victims
+are free within the rules listed below.
+
+==============================  ==========  ===========================  ==========================  ===========================
+Property                        Unit        Mode, depth, engine          Proof                       Also asserted in
+==============================  ==========  ===========================  ==========================  ===========================
+a memory read leaves only once  memory      prove, k-induction depth 1,  fau_home_mem_order          ``fau_home_mem_chk``
+every write of its line taken   interface   smtbmc bitwuzla                                          (``a_read_after_older_writes``,
+before it or in its cycle has                                                                        ``a_read_issued_once``)
+its response, and every read
+leaves once with its line
+every tracked write reads each  memory      prove, k-induction depth 1,  fau_home_mem_write          ``fau_home_mem_chk``
+beat from its slot once, sends  interface   smtbmc bitwuzla                                          (``a_write_slot_read_once``,
+each beat to memory once, in                                                                         ``a_write_beat_once``,
+order, with its line and the                                                                         ``a_write_data_unchanged``,
+data read, and gives its slot                                                                        ``a_write_slot_given_once``,
+back once after the second                                                                           ``a_write_given_before_response``,
+beat and before its response,                                                                        ``a_write_id_free``)
+and no write is lost or
+doubled in the queues
+at most one claim per set and   snoop       prove, k-induction depth 2,  fau_home_sf_one_claim       ``fau_home_sf_chk``
+way, a new claim takes a way    filter      smtbmc bitwuzla                                          (claims per pair of entries,
+that no other entry claims,                                                                          free, victim and hit ways)
+and a free way, a victim and a
+hit are of the kind reported
+every open lookup is in         snoop       prove, k-induction depth 3,  fau_home_sf_waiters         ``fau_home_sf_chk``
+exactly one place (input        filter      smtbmc bitwuzla                                          (one place per lookup,
+register, read, compare, final                                                                       result of an open lookup,
+result or waiting list), a                                                                           waiter on the list)
+result comes only for an open
+lookup, and a lookup told to
+wait stays on the waiting list
+until its second result
+a parked lookup that stays      snoop       prove, k-induction depth 2,  fau_home_sf_wait_turn       ``fau_home_sf_chk``
+runnable is issued before more  filter      smtbmc bitwuzla                                          (parked lookup passed over)
+than 15 others (63 shipped)     waiting
+                                list
+no two active entries hold one  line table  bmc, depth 9, smtbmc         fau_home_table_one_line     ``fau_home_table_chk``
+line                                        bitwuzla                                                 (``a_one_entry_per_line``)
+a request starts only when no   line table  bmc, depth 7, smtbmc         fau_home_table_order        ``fau_home_table_chk``
+earlier request of its line                 bitwuzla                                                 (``a_head_start_in_order``,
+waits                                                                                                ``a_new_start_in_order``)
+==============================  ==========  ===========================  ==========================  ===========================
+
+``fau_home_mem_order``
+   One tracked write of free choice is watched, known by the id it is given.
+   The line table asks for one read per entry until its read is done and
+   writes a slot only while no tracked write holds it. The write buffer
+   answers a read in the next cycle. Memory sends both beats of an issued
+   read, beat 0 first, and answers a write once, after its second beat.
+   Read data and write responses stay unchanged until taken, and
+   ``home_ready`` stays high once raised. Reads of the line taken before the
+   watched write are free to leave. The proof also holds the queue
+   invariants of ``fau_home_mem_write`` for every tracked write.
+``fau_home_mem_write``
+   The rules are those of ``fau_home_mem_order``, and the write-buffer data
+   is free. One tracked write of free choice is followed from its acceptance
+   to its response. That every write gets its response depends on memory and
+   is not covered.
+``fau_home_sf_one_claim``
+   The line table keeps a pending lookup or update unchanged, looks up an
+   entry only while it has no lookup open, and updates an entry only while
+   it has none. The sweep mask is free. The property holds whatever the
+   arrays return, so it covers hits on stale tags too.
+``fau_home_sf_waiters``
+   The rules are those of ``fau_home_sf_one_claim``. A lookup stays open
+   until a result that is not a wait, which is a result with a way for an
+   allocating lookup. How long a waiter waits for a way is not bounded,
+   because that depends on the line table giving a way of the set back.
+   That the oldest waiter of a set gets the next way is checked in every
+   simulation (way given past an older waiter) but not proved. A proof of the
+   waiting list alone, with the list's order as invariants, did not close
+   within 8 minutes, and a bounded run of the whole snoop filter did not get
+   past 14 cycles in 4 minutes, fewer than a waiter needs to get a way.
+``fau_home_sf_wait_turn``
+   Proved on ``fau_home_sf_wait`` alone with every input free. Bank
+   conflicts with updates can keep a parked lookup from being runnable, and
+   no proof bounds how long.
+``fau_home_table_one_line`` and ``fau_home_table_order``
+   Ingress hands over a request only while the table is ready and in a
+   buffer entry that the table does not hold. Write-back headers stay
+   unchanged until taken. Every other input of the table is free. A cut
+   transaction ends only while it runs and not in its start cycle, reports
+   the kind it was started as, and asks for a victim only while it runs.
+   Lines come from eight addresses, so that requests, write-backs and
+   victims meet often. Depth 9 and 7 reach a request appended behind a
+   running transaction of its line and its start after that transaction
+   ends (first at step 6), with a write-back allocated next to it, but not a
+   full line table or a queue handed from a reserved entry to a general one.
+   An unbounded proof of ``fau_home_table_one_line`` by k-induction, with the
+   search ports' registered matches as invariants, did not close within 5
+   minutes.
+
+No proof covers the snoop engine, the data path, ingress or the register
+file. That every accepted request gets exactly one fill, or completes without
+one after an agent reset, rests on the testbench's reference, which checks it
+in every test.
+
 Gate-level runs
 ---------------
 

@@ -39,7 +39,9 @@ module fau_home_mem_chk
     input logic                [HOME_LINE_W-1:0] write_line_q               [HOME_WRITES],
     input logic                                  flight_valid_q,
     input logic                                  send_push_ready,
-    input logic                                  wr_out_push_ready
+    input logic                                  wr_out_push_ready,
+    input logic                [HOME_BEAT_W-1:0] data_mem_wbuf_rdata,
+    input logic                [HOME_WRITE_W-1:0] write_alloc
 );
 
   logic                     read_take;
@@ -137,6 +139,131 @@ module fau_home_mem_chk
       end
     end
   end
+
+  // tracked writes as taken from the table, by the id each is given
+  logic [     HOME_WRITES-1:0]                  track_busy_q;
+  logic [     HOME_LINE_W-1:0]                  track_line_q       [HOME_WRITES];
+  logic [     HOME_WBUF_W-1:0]                  track_slot_q       [HOME_WRITES];
+  logic [     HOME_WRITES-1:0][            1:0] track_read_q;
+  logic [     HOME_WRITES-1:0][            1:0] track_sent_q;
+  logic [     HOME_WRITES-1:0]                  track_given_q;
+  logic [     HOME_BEAT_W-1:0]                  track_data_q       [HOME_WRITES][2];
+  logic [     HOME_WRITES-1:0]                  older_write_q      [   HOME_LTE];
+  logic [     HOME_WRITES-1:0]                  older_write_new;
+  logic [     HOME_WRITES-1:0]                  track_done_mask;
+  logic                                         slot_read_found;
+  logic [    HOME_WRITE_W-1:0]                  slot_read_id;
+  logic                                         slot_release_found;
+  logic [    HOME_WRITE_W-1:0]                  slot_release_id;
+  logic                                         data_due_q;
+  logic [    HOME_WRITE_W-1:0]                  data_id_q;
+  logic                                         data_beat_q;
+  logic                                         give_due_q;
+  logic [    HOME_WRITE_W-1:0]                  give_id_q;
+  logic [    HOME_WRITE_W-1:0]                  wr_write;
+  logic [    HOME_WRITE_W-1:0]                  wrsp_write;
+
+  assign wr_write        = HOME_WRITE_W'(home_mem_wr.id);
+  assign wrsp_write      = HOME_WRITE_W'(mem_home_wrsp.id);
+  assign track_done_mask = wrsp_take ? (HOME_WRITES'(1) << wrsp_write) : '0;
+
+  // writes of the read's line that were taken before it, or in its cycle
+  always_comb begin
+    for (int w = 0; w < HOME_WRITES; w++) begin
+      older_write_new[w] = track_busy_q[w] && (track_line_q[w] == table_mem_read.line);
+    end
+    if (write_take && (table_mem_write.line == table_mem_read.line)) older_write_new[write_alloc] = 1'b1;
+    older_write_new = older_write_new & ~track_done_mask;
+  end
+
+  // the write that a write-buffer read or a slot release belongs to
+  always_comb begin
+    slot_read_found    = 1'b0;
+    slot_read_id       = '0;
+    slot_release_found = 1'b0;
+    slot_release_id    = '0;
+    for (int w = 0; w < HOME_WRITES; w++) begin
+      if (track_busy_q[w] && !track_given_q[w] && (track_slot_q[w] == mem_data_wbuf_rd.slot)) begin
+        slot_read_found = 1'b1;
+        slot_read_id    = HOME_WRITE_W'(w);
+      end
+      if (track_busy_q[w] && !track_given_q[w] &&
+          (track_slot_q[w] == mem_data_wbuf_release_slot)) begin
+        slot_release_found = 1'b1;
+        slot_release_id    = HOME_WRITE_W'(w);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_busy_q  <= '0;
+      track_read_q  <= '0;
+      track_sent_q  <= '0;
+      track_given_q <= '0;
+      data_due_q    <= 1'b0;
+      give_due_q    <= 1'b0;
+      for (int e = 0; e < HOME_LTE; e++) older_write_q[e] <= '0;
+    end else begin
+      for (int e = 0; e < HOME_LTE; e++) older_write_q[e] <= older_write_q[e] & ~track_done_mask;
+      if (read_take) older_write_q[table_mem_read.lte] <= older_write_new;
+      if (wrsp_take) begin
+        track_busy_q[wrsp_write]  <= 1'b0;
+        track_given_q[wrsp_write] <= 1'b0;
+        track_read_q[wrsp_write]  <= '0;
+        track_sent_q[wrsp_write]  <= '0;
+      end
+      if (write_take) track_busy_q[write_alloc] <= 1'b1;
+      if (mem_data_wbuf_rd_valid && data_mem_wbuf_rd_ready && slot_read_found)
+        track_read_q[slot_read_id] <= track_read_q[slot_read_id] + 1'b1;
+      if (wr_take) track_sent_q[wr_write] <= track_sent_q[wr_write] + 1'b1;
+      if (mem_data_wbuf_release_valid && slot_release_found) track_given_q[slot_release_id] <= 1'b1;
+      data_due_q <= mem_data_wbuf_rd_valid && data_mem_wbuf_rd_ready && slot_read_found;
+      give_due_q <= wr_take && home_mem_wr.beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_take) begin
+      track_line_q[write_alloc] <= table_mem_write.line;
+      track_slot_q[write_alloc] <= table_mem_write.slot;
+    end
+    if (mem_data_wbuf_rd_valid && data_mem_wbuf_rd_ready) begin
+      data_id_q   <= slot_read_id;
+      data_beat_q <= mem_data_wbuf_rd.beat;
+    end
+    if (data_due_q) track_data_q[data_id_q][data_beat_q] <= data_mem_wbuf_rdata;
+    if (wr_take) give_id_q <= wr_write;
+  end
+
+  // a read leaves only once every write of its line taken before it has its response
+  a_read_after_older_writes :
+  assert property (home_mem_rd_valid |-> older_write_q[HOME_LTE_W'(home_mem_rd.id)] == '0);
+
+  // every tracked write reads its slot once per beat, sends each beat once with its line and
+  // the data read, and gives its slot back once, after its second beat
+  a_write_id_free :
+  assert property (write_take |-> !track_busy_q[write_alloc]);
+
+  a_write_slot_read_once :
+  assert property (mem_data_wbuf_rd_valid && data_mem_wbuf_rd_ready |-> slot_read_found &&
+      track_read_q[slot_read_id] < 2'd2 && mem_data_wbuf_rd.beat == track_read_q[slot_read_id][0]);
+
+  a_write_beat_once :
+  assert property (wr_take |-> track_busy_q[wr_write] &&
+      track_sent_q[wr_write] < track_read_q[wr_write] &&
+      home_mem_wr.beat == track_sent_q[wr_write][0] && home_mem_wr.line == track_line_q[wr_write]);
+
+  a_write_data_unchanged :
+  assert property (wr_take |-> home_mem_wr.data == track_data_q[wr_write][home_mem_wr.beat]);
+
+  a_write_slot_given_once :
+  assert property (mem_data_wbuf_release_valid |-> give_due_q && slot_release_found &&
+      slot_release_id == give_id_q && track_sent_q[slot_release_id] == 2'd2);
+
+  a_write_given_before_response :
+  assert property (wrsp_take |-> track_given_q[wrsp_write] ||
+      (mem_data_wbuf_release_valid && slot_release_found && slot_release_id == wrsp_write));
 
   // quiet while the home is not ready
   a_quiet :
@@ -277,5 +404,7 @@ bind fau_home_mem fau_home_mem_chk u_fau_home_mem_chk (
     .write_line_q               (write_line_q),
     .flight_valid_q             (flight_valid_q),
     .send_push_ready            (send_push_ready),
-    .wr_out_push_ready          (wr_out_push_ready)
+    .wr_out_push_ready          (wr_out_push_ready),
+    .data_mem_wbuf_rdata        (data_mem_wbuf_rdata),
+    .write_alloc                (write_alloc)
 );

@@ -28,7 +28,25 @@ module fau_home_sf_chk
     input logic [ HOME_SF_WAYS-1:0]                   way_claimed,
     input logic [HOME_SF_BANKS-1:0]                   bank_read,
     input logic [HOME_SF_BANKS-1:0][HOME_SF_WAYS-1:0] bank_tag_write,
-    input logic [HOME_SF_BANKS-1:0][HOME_SF_WAYS-1:0] bank_vec_write
+    input logic [HOME_SF_BANKS-1:0][HOME_SF_WAYS-1:0] bank_vec_write,
+
+    input logic                   [    HOME_LTE-1:0]                  claim_valid,
+    input logic                   [    HOME_LTE-1:0][ HOME_SET_W-1:0] claim_set,
+    input logic                   [    HOME_LTE-1:0][ HOME_WAY_W-1:0] claim_way,
+    input logic                   [  HOME_LTE_W-1:0]                  l2_lte,
+    input home_way_e                                                  l2_kind,
+    input logic                   [HOME_SF_WAYS-1:0]                  way_free,
+    input logic                   [HOME_SF_WAYS-1:0]                  way_victim,
+    input home_sf_result_t                                            sf_table_result,
+    input logic                                                       l0_valid_q,
+    input logic                   [  HOME_LTE_W-1:0]                  l0_lte,
+    input logic                                                       l1_valid_q,
+    input logic                   [  HOME_LTE_W-1:0]                  l1_lte,
+    input logic                   [    HOME_LTE-1:0]                  wait_valid,
+    input logic                   [    HOME_LTE-1:0]                  wait_busy,
+    input logic                   [    HOME_LTE-1:0]                  wait_waiter,
+    input logic                   [    HOME_LTE-1:0]                  wait_runnable,
+    input logic                   [    HOME_LTE-1:0]                  wait_grant
 );
 
   // line table side of the handshakes
@@ -88,6 +106,128 @@ module fau_home_sf_chk
   ) && !sf_regs_sweep_busy)
   else $error("sweep done without a sweep");
 
+  // claims, at most one per set and way
+  for (genvar e = 0; e < HOME_LTE; e++) begin : g_claim
+    for (genvar f = e + 1; f < HOME_LTE; f++) begin : g_other
+      assert property (@(posedge clk) disable iff (!rst_n)
+          claim_valid[e] && claim_valid[f] |->
+          (claim_set[e] != claim_set[f]) || (claim_way[e] != claim_way[f]))
+      else $error("entries %0d and %0d claim one way", e, f);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l2_claim && (l2_kind == HOME_WAY_FREE) |-> way_free[l2_way])
+  else $error("a free way was chosen that is valid or claimed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l2_claim && (l2_kind == HOME_WAY_VICTIM) |-> way_victim[l2_way])
+  else $error("a victim was chosen that is invalid or claimed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l2_claim && (l2_kind == HOME_WAY_HIT) |-> way_hit[l2_way])
+  else $error("a hit claimed a way it did not hit");
+
+  // lookups the table has open, and the waiters among them in the order they were told to wait
+  logic [HOME_LTE-1:0]                  open_q;
+  logic [HOME_LTE-1:0]                  alloc_q;
+  logic [HOME_LTE-1:0]                  joined_q;
+  logic [HOME_LTE-1:0][ HOME_SET_W-1:0] set_q;
+  logic [HOME_LTE-1:0][  HOME_LTE-1:0]  older_q;
+  logic [HOME_LTE-1:0][           2:0]  places;
+  logic                                 result_final;
+  logic                                 result_join;
+  logic                                 result_way;
+  logic                                 way_past_waiter;
+  localparam int unsigned PASS_W = HOME_LTE_W + 1;
+
+  logic [HOME_LTE-1:0][  PASS_W-1:0] passed_q;
+
+  assign result_final = sf_table_result_valid &&
+      !(alloc_q[sf_table_result.lte] && (sf_table_result.kind == HOME_WAY_NONE));
+  assign result_join = sf_table_result_valid && !result_final;
+  assign result_way = result_final && alloc_q[sf_table_result.lte] &&
+      ((sf_table_result.kind == HOME_WAY_FREE) || (sf_table_result.kind == HOME_WAY_VICTIM));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q   <= '0;
+      alloc_q  <= '0;
+      joined_q <= '0;
+      older_q  <= '0;
+    end else begin
+      if (result_join) begin
+        joined_q[sf_table_result.lte] <= 1'b1;
+        for (int f = 0; f < HOME_LTE; f++) begin
+          older_q[f][sf_table_result.lte] <= joined_q[f] &&
+              (HOME_LTE_W'(f) != sf_table_result.lte) && (set_q[f] == set_q[sf_table_result.lte]);
+          older_q[sf_table_result.lte][f] <= 1'b0;
+        end
+      end
+      if (result_final) begin
+        open_q[sf_table_result.lte]   <= 1'b0;
+        joined_q[sf_table_result.lte] <= 1'b0;
+        for (int f = 0; f < HOME_LTE; f++) begin
+          older_q[f][sf_table_result.lte] <= 1'b0;
+          older_q[sf_table_result.lte][f] <= 1'b0;
+        end
+      end
+      if (table_sf_lookup_valid && sf_table_lookup_ready) begin
+        open_q[table_sf_lookup.lte]  <= 1'b1;
+        alloc_q[table_sf_lookup.lte] <= table_sf_lookup.alloc;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_sf_lookup_valid && sf_table_lookup_ready)
+      set_q[table_sf_lookup.lte] <= home_set(table_sf_lookup.line);
+  end
+
+  always_comb begin
+    way_past_waiter = 1'b0;
+    for (int f = 0; f < HOME_LTE; f++) begin
+      if (result_way && joined_q[f] && (HOME_LTE_W'(f) != sf_table_result.lte) &&
+          (set_q[f] == set_q[sf_table_result.lte]) &&
+          (!joined_q[sf_table_result.lte] || older_q[f][sf_table_result.lte]))
+        way_past_waiter = 1'b1;
+    end
+    for (int e = 0; e < HOME_LTE; e++) begin
+      places[e] = 3'(l0_valid_q && (l0_lte == HOME_LTE_W'(e))) +
+          3'(l1_valid_q && (l1_lte == HOME_LTE_W'(e))) +
+          3'(l2_valid_q && (l2_lte == HOME_LTE_W'(e))) +
+          3'(result_final && (sf_table_result.lte == HOME_LTE_W'(e))) +
+          3'(wait_valid[e] && !wait_busy[e]);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sf_table_result_valid |-> open_q[sf_table_result.lte])
+  else $error("result for entry %0d with no lookup open", sf_table_result.lte);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !way_past_waiter)
+  else $error("entry %0d got a way before an older waiter of its set", sf_table_result.lte);
+
+  for (genvar e = 0; e < HOME_LTE; e++) begin : g_lookup
+    assert property (@(posedge clk) disable iff (!rst_n) places[e] == 3'(open_q[e]))
+    else $error("open lookup of entry %0d lost or doubled", e);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        joined_q[e] && !(result_final && (sf_table_result.lte == HOME_LTE_W'(e))) |->
+        wait_valid[e] && wait_waiter[e])
+    else $error("waiter %0d left the waiting list", e);
+
+    // a parked lookup that stays runnable is issued before all other entries have gone
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) passed_q[e] <= '0;
+      else if (!wait_runnable[e] || wait_grant[e]) passed_q[e] <= '0;
+      else passed_q[e] <= passed_q[e] + 1'b1;
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) passed_q[e] <= PASS_W'(HOME_LTE - 1))
+    else $error("parked lookup of entry %0d passed over too often", e);
+  end
+
 endmodule
 
 bind fau_home_sf fau_home_sf_chk u_fau_home_sf_chk (
@@ -116,5 +256,22 @@ bind fau_home_sf fau_home_sf_chk u_fau_home_sf_chk (
     .way_claimed                (way_claimed),
     .bank_read                  (bank_read),
     .bank_tag_write             (bank_tag_write),
-    .bank_vec_write             (bank_vec_write)
+    .bank_vec_write             (bank_vec_write),
+    .claim_valid                (u_claims.valid_q),
+    .claim_set                  (u_claims.set_q),
+    .claim_way                  (u_claims.way_q),
+    .l2_lte                     (l2_lte_q),
+    .l2_kind                    (l2_kind),
+    .way_free                   (way_free),
+    .way_victim                 (way_victim),
+    .sf_table_result            (sf_table_result),
+    .l0_valid_q                 (l0_valid_q),
+    .l0_lte                     (l0_q.lte),
+    .l1_valid_q                 (l1_valid_q),
+    .l1_lte                     (l1_lte_q),
+    .wait_valid                 (u_wait.valid_q),
+    .wait_busy                  (u_wait.busy_q),
+    .wait_waiter                (u_wait.wait_q),
+    .wait_runnable              (u_wait.runnable),
+    .wait_grant                 (u_wait.issue_gnt)
 );

@@ -59,7 +59,14 @@ module fau_home_table_chk
     input logic                  wb1_valid_q,
     input logic                  wb_go,
     input logic                  lookup_direct_gnt,
-    input logic [HOME_LTE_W-1:0] lookup_direct_lte
+    input logic [HOME_LTE_W-1:0] lookup_direct_lte,
+
+    // request starts
+    input logic                  ingress_table_req_valid,
+    input home_newreq_t          ingress_table_req,
+    input logic                  head_rd_valid_q,
+    input logic [HOME_REQ_W-1:0] head_rd_entry_q,
+    input logic                  alloc_req
 );
 
   localparam int unsigned WB_WAIT_LIMIT = 4096;
@@ -228,6 +235,63 @@ module fau_home_table_chk
     lookup_direct_gnt |-> !txn_busy[lookup_direct_lte] &&
       (start_req[lookup_direct_lte] || start_wb[lookup_direct_lte]));
 
+  // requests taken and not yet started, and which of them arrived first on each line
+  logic [HOME_REQS-1:0]                  order_wait_q;
+  logic [HOME_REQS-1:0][HOME_LINE_W-1:0] order_line_q;
+  logic [HOME_REQS-1:0][  HOME_REQS-1:0] order_older_q;
+  logic [HOME_REQS-1:0]                  order_start;
+  logic                                  head_overtakes;
+  logic                                  new_overtakes;
+
+  always_comb begin
+    order_start = '0;
+    if (head_rd_valid_q) order_start[head_rd_entry_q] = 1'b1;
+    if (alloc_req) order_start[req1_entry] = 1'b1;
+    head_overtakes = 1'b0;
+    new_overtakes  = 1'b0;
+    for (int r = 0; r < HOME_REQS; r++) begin
+      if (head_rd_valid_q && order_older_q[r][head_rd_entry_q]) head_overtakes = 1'b1;
+      if (alloc_req && order_older_q[r][req1_entry]) new_overtakes = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_wait_q <= '0;
+      for (int r = 0; r < HOME_REQS; r++) order_older_q[r] <= '0;
+    end else begin
+      for (int r = 0; r < HOME_REQS; r++) begin
+        if (order_start[r]) begin
+          order_wait_q[r] <= 1'b0;
+          for (int c = 0; c < HOME_REQS; c++) order_older_q[c][r] <= 1'b0;
+          order_older_q[r] <= '0;
+        end
+      end
+      if (ingress_table_req_valid && table_ingress_req_ready) begin
+        order_wait_q[ingress_table_req.entry] <= 1'b1;
+        for (int r = 0; r < HOME_REQS; r++) begin
+          order_older_q[r][ingress_table_req.entry] <= order_wait_q[r] && !order_start[r] &&
+              (order_line_q[r] == ingress_table_req.line);
+        end
+        order_older_q[ingress_table_req.entry] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ingress_table_req_valid && table_ingress_req_ready)
+      order_line_q[ingress_table_req.entry] <= ingress_table_req.line;
+  end
+
+  // a request of a line starts only after every earlier request of that line has started
+  a_head_start_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_rd_valid_q |-> order_wait_q[head_rd_entry_q] && !head_overtakes);
+
+  a_new_start_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_req |-> order_wait_q[req1_entry] && !new_overtakes);
+
   // verilator lint_on SYNCASYNCNET
 
 endmodule
@@ -283,5 +347,10 @@ bind fau_home_table fau_home_table_chk u_fau_home_table_chk (
     .wb1_valid_q                (wb1_valid_q),
     .wb_go                      (wb_go),
     .lookup_direct_gnt          (lookup_direct_gnt),
-    .lookup_direct_lte          (lookup_direct.lte)
+    .lookup_direct_lte          (lookup_direct.lte),
+    .ingress_table_req_valid    (ingress_table_req_valid),
+    .ingress_table_req          (ingress_table_req),
+    .head_rd_valid_q            (head_rd_valid_q),
+    .head_rd_entry_q            (head_rd_entry_q),
+    .alloc_req                  (alloc_req)
 );
