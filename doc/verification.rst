@@ -425,7 +425,8 @@ Formal proofs
 
 ``make formal`` runs every ``dv/formal/*.sby`` with SymbiYosys in
 ``build/formal``, ``FORMAL_JOBS`` at a time (4 by default) and with a limit
-of ``FORMAL_TIMEOUT`` seconds per proof (300 by default). It prints one line
+of ``FORMAL_TIMEOUT`` seconds per proof (300 by default, 600 in ``.ci/run``,
+which runs the proofs beside other targets). It prints one line
 per proof with its name, mode, depth, engine, result (PASS, FAIL, UNKNOWN,
 TIMEOUT or ERROR) and seconds, then a line with the number passed and
 failed. Any result but PASS fails the target. ``dv/formal/run.sh`` takes proof
