@@ -97,8 +97,11 @@ stale. The action stage appends to an entry's list, allocates an entry and
 sends its lookup, or holds the input (no free entry, or a hit on the reserved
 entry). The issue stage picks one eligible line per cycle: a line whose fill
 has just been installed first, else the current line for up to 16 ops in a
-row, else the next line round-robin. A line is eligible when it is READY, its
-head op's bank is not held and an egress slot is free.
+row, else the next line round-robin. A line is eligible when it is READY and
+its head op's bank is not in the snooped set, and an op issues when an egress
+slot is free. A bank hold from the store does not take a line out of the
+choice. It cancels the pick in the cycle it is raised, because the hold
+arrives late and the choice feeds the next-head update.
 
 ALU
 ~~~
@@ -125,19 +128,27 @@ Store
 The tag pipeline is three cycles long: tag RAM read, compare and victim
 choice, result. Installs and invalidations that happen while a lookup is in
 flight are bypassed into it. Every bank access is ranked per cycle as ALU
-write, snoop read, ALU read, fill write, victim or release read, fold access.
-Fill beats are written into their two banks as soon as they arrive, and a line
-installs in arrival order in the cycle after its last row write, once its
-victim has been read out. Victim, release and snoop reads go through the fold
-adder into the write-back buffer or a separate snoop buffer. Two victim reads
-can be in progress at once.
+write, ALU read, snoop read, fill write, victim or release read, fold access.
+Whether a non-returning add can merge is worked out by the partial sums for
+every way of the looked-up set at once, and the tags select the answer with
+their hit way, so the merge decision does not wait for the hit. Fill beats
+are written into their two banks once the way's victim has been read out, and
+a line installs in arrival order in the cycle after its last row write. The
+landing buffer registers the tags' answer on the victim read-out, so the row
+writes of a new line start two cycles after its first beat is taken. Victim,
+release and snoop reads go through the fold adder into the write-back buffer
+or a separate snoop buffer. Two victim reads can be in progress at once.
 
 Ownership agent
 ~~~~~~~~~~~~~~~
 
 ReadOwn and CompAck requests wait in two 64-entry queues in register files.
-A ReadOwn is sent when a tracker is free. Fill beats pass straight to the
-landing buffer, and the tracker is freed with the second beat. The snoop
+A ReadOwn is sent when a tracker is free. Fill beats enter a two-entry input
+slice, are checked against their tracker at its head and pass to the landing
+buffer from there. The tracker is freed when the second beat leaves the slice.
+Write-back beats and snoop responses leave through two-entry slices of their
+own. The readies towards the home and the store come from the slices' counts,
+so no ready or valid passes through the agent in the same cycle. The snoop
 sequencer takes one snoop at a time and forwards the scheduler's verdict or
 the store's two data beats.
 
@@ -273,21 +284,24 @@ ALU and store
 ``alu_store_rd`` asks for one bank row in stage R and ``store_alu_rd_gnt``
 answers in the same cycle from registered state. The row arrives on
 ``store_alu_rd_data`` in the next cycle (stage D). A refused read holds stage
-R, and ``alu_sched_stall`` holds stage I. ``alu_store_wr`` writes one whole row
-in stage W and is never refused. It also marks the way dirty.
+R, and ``alu_sched_stall`` holds stage I. The ALU works out the refusal itself
+from its own stage W and from a registered copy of the banks that a store
+access will block (``store_alu_rd_block``, sent one cycle ahead), so the stall
+never waits for the grant or for a store request. ``alu_store_wr`` writes one
+whole row in stage W and is never refused. It also marks the way dirty.
 
-Bank arbitration ranks, per bank and cycle: ALU write, snoop read, ALU read,
+Bank arbitration ranks, per bank and cycle: ALU write, ALU read, snoop read,
 fill write, victim or release read, fold access. An access refused for two
 cycles raises its bit in ``store_sched_bank_hold`` for one cycle, and the
-scheduler issues no op to that bank in that cycle. In the cycle after a fill,
-victim, release or fold access was refused and none of them was granted, they
-also rank above the ALU read. Against ALU traffic alone, a snoop, fill,
+scheduler issues no op to that bank in that cycle. In the cycle after a snoop,
+fill, victim, release or fold access was refused and none of them was granted,
+they also rank above the ALU read. Against ALU traffic alone, a snoop, fill,
 victim, release or fold access is then refused for at most 7 cycles in a row
 and an ALU read for at most 4. While a snoop is open, from
 its arrival at the scheduler to ``store_sched_snoop_done``, the scheduler also
-issues no op to the four banks of the snooped set. ALU writes outrank the
-snoop read, and a hot row in one of those banks would otherwise delay the
-drain and the read-out past the snoop budget.
+issues no op to the four banks of the snooped set. ALU reads and writes
+outrank the snoop read, and a hot row in one of those banks would otherwise
+delay the drain and the read-out past the snoop budget.
 
 ``alu_store_watchq_loc`` names the location of the op in stage X and
 ``store_alu_watched`` returns its watched bit in the same cycle from flops.

@@ -69,6 +69,7 @@ module fau_agent
   localparam int unsigned READOWN_W = $bits(fau_readown_t);
   localparam int unsigned COMPACK_W = $bits(fau_compack_t);
   localparam int unsigned OFFSET_W = ADDR_W - LINE_W;
+  localparam int unsigned SLICE_DEPTH = 2;
 
   typedef enum logic [2:0] {
     SNOOP_IDLE  = 3'd0,
@@ -79,69 +80,69 @@ module fau_agent
   } snoop_state_e;
 
   // readown queue
-  logic                             readown_push_ready;
-  logic                             readown_pop_valid;
-  logic                             readown_pop;
-  fau_readown_t                     readown_head;
+  logic                                      readown_push_ready;
+  logic                                      readown_pop_valid;
+  logic                                      readown_pop;
+  fau_readown_t                              readown_head;
 
   // trackers
-  logic          [NUM_TRACKERS-1:0] tracker_busy_q;
-  logic          [NUM_TRACKERS-1:0] tracker_sent_q;
-  logic          [NUM_TRACKERS-1:0] tracker_beat_q;
-  logic          [       LTE_W-1:0] tracker_lte_q      [NUM_TRACKERS];
-  fau_loc_t                         tracker_loc_q      [NUM_TRACKERS];
-  logic          [  LINE_TAG_W-1:0] tracker_tag_q      [NUM_TRACKERS];
-  logic                             tracker_free_any;
-  logic          [       TRK_W-1:0] tracker_alloc_id;
-  logic          [NUM_TRACKERS-1:0] tracker_alloc_mask;
-  logic          [NUM_TRACKERS-1:0] tracker_sent_mask;
-  logic          [NUM_TRACKERS-1:0] tracker_fill_mask;
-  logic          [NUM_TRACKERS-1:0] tracker_free_mask;
+  logic          [         NUM_TRACKERS-1:0] tracker_busy_q;
+  logic          [         NUM_TRACKERS-1:0] tracker_sent_q;
+  logic          [         NUM_TRACKERS-1:0] tracker_beat_q;
+  logic          [                LTE_W-1:0] tracker_lte_q      [NUM_TRACKERS];
+  fau_loc_t                                  tracker_loc_q      [NUM_TRACKERS];
+  logic          [           LINE_TAG_W-1:0] tracker_tag_q      [NUM_TRACKERS];
+  logic                                      tracker_free_any;
+  logic          [                TRK_W-1:0] tracker_alloc_id;
+  logic          [         NUM_TRACKERS-1:0] tracker_alloc_mask;
+  logic          [         NUM_TRACKERS-1:0] tracker_sent_mask;
+  logic          [         NUM_TRACKERS-1:0] tracker_fill_mask;
+  logic          [         NUM_TRACKERS-1:0] tracker_free_mask;
 
   // readown output register
-  logic                             home_req_valid_q;
-  fau_home_req_t                    home_req_q;
-  logic                             home_req_advance;
-  logic                             home_req_take;
+  logic                                      home_req_valid_q;
+  fau_home_req_t                             home_req_q;
+  logic                                      home_req_advance;
+  logic                                      home_req_take;
 
   // fill
-  logic          [       TRK_W-1:0] fill_tracker;
-  logic                             fill_in_range;
-  logic                             fill_sent;
-  logic                             fill_known;
-  logic                             fill_take;
-  logic                             fill_pass;
-  logic                             fill_drop;
-  logic                             log_valid_q;
-  fau_log_t                         log_q;
+  logic                                      fill_queue_ready;
+  logic                                      fill_head_valid;
+  fau_fill_t                                 fill_head;
+  logic          [                TRK_W-1:0] fill_tracker;
+  logic                                      fill_in_range;
+  logic                                      fill_sent;
+  logic                                      fill_known;
+  logic                                      fill_take;
+  logic                                      fill_pass;
+  logic                                      fill_drop;
+  logic                                      log_valid_q;
+  fau_log_t                                  log_q;
 
   // compack
-  logic                             compack_push_ready;
-  logic                             compack_pop_valid;
-  logic                             compack_take;
-  fau_compack_t                     compack_head;
-  logic                             ack_done_valid_q;
-  logic          [       LTE_W-1:0] ack_done_lte_q;
+  logic                                      compack_push_ready;
+  logic                                      compack_pop_valid;
+  logic                                      compack_take;
+  fau_compack_t                              compack_head;
+  logic                                      ack_done_valid_q;
+  logic          [                LTE_W-1:0] ack_done_lte_q;
 
   // write-back slice
-  logic                             wb_valid_q;
-  fau_wb_t                          wb_q;
-  logic                             wb_advance;
-  logic                             wb_load;
+  logic                                      wb_queue_ready;
 
   // snoop sequencer
-  snoop_state_e                     snoop_state_q;
-  snoop_state_e                     snoop_state_d;
-  fau_snp_t                         snoop_q;
-  logic                             snoop_take;
-  logic                             snoop_res_take;
-  logic                             snoop_miss_load;
-  logic                             snoop_hit_load;
-  logic                             snprsp_valid_q;
-  fau_snprsp_t                      snprsp_q;
-  logic                             snprsp_advance;
-  logic                             snprsp_take;
-  logic                             snprsp_load;
+  snoop_state_e                              snoop_state_q;
+  snoop_state_e                              snoop_state_d;
+  fau_snp_t                                  snoop_q;
+  logic                                      snoop_take;
+  logic                                      snoop_res_take;
+  logic                                      snoop_miss_load;
+  logic                                      snoop_hit_load;
+  logic                                      snprsp_queue_ready;
+  logic          [$clog2(SLICE_DEPTH+1)-1:0] snprsp_count;
+  fau_snprsp_t                               snprsp_beat;
+  logic                                      snprsp_take;
+  logic                                      snprsp_load;
 
   function automatic logic [TRK_W-1:0] first_free(logic [NUM_TRACKERS-1:0] busy);
     logic [TRK_W-1:0] index;
@@ -209,28 +210,49 @@ module fau_agent
   assign fau_home_req = home_req_q;
 
   // fill reception
-  assign fill_tracker = home_fau_fill.trk;
+  // Beats are registered before the tracker lookup, so no home input reaches
+  // the landing buffer in the same cycle. Two entries keep one beat per cycle
+  // flowing.
+  assign fau_home_fill_ready = ready && fill_queue_ready;
+
+  fau_fifo #(
+      .DEPTH(SLICE_DEPTH),
+      .WIDTH($bits(fau_fill_t))
+  ) u_fill_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(home_fau_fill_valid && ready),
+      .push_ready(fill_queue_ready),
+      .push_data (home_fau_fill),
+      .pop_valid (fill_head_valid),
+      .pop_ready (fill_take),
+      .pop_data  (fill_head),
+      // verilator lint_off PINCONNECTEMPTY
+      .count     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign fill_tracker = fill_head.trk;
   assign fill_in_range = ((TRK_W + 1)'(fill_tracker) < (TRK_W + 1)'(NUM_TRACKERS));
   assign fill_sent = fill_in_range && tracker_sent_q[fill_tracker];
-  assign fill_known = fill_sent && (tracker_beat_q[fill_tracker] == home_fau_fill.beat);
+  assign fill_known = fill_sent && (tracker_beat_q[fill_tracker] == fill_head.beat);
 
-  assign fau_home_fill_ready = ready && store_agent_fill_ready;
-  assign fill_take = home_fau_fill_valid && fau_home_fill_ready;
+  assign fill_take = ready && fill_head_valid && store_agent_fill_ready;
   assign fill_pass = fill_take && fill_known;
   assign fill_drop = fill_take && !fill_known;
 
-  assign agent_store_fill_valid = ready && home_fau_fill_valid && fill_known;
+  assign agent_store_fill_valid = ready && fill_head_valid && fill_known;
   assign agent_store_fill.lte = tracker_lte_q[fill_tracker];
   assign agent_store_fill.loc = tracker_loc_q[fill_tracker];
   assign agent_store_fill.line_tag = tracker_tag_q[fill_tracker];
-  assign agent_store_fill.beat = home_fau_fill.beat;
-  assign agent_store_fill.data = home_fau_fill.data;
+  assign agent_store_fill.beat = fill_head.beat;
+  assign agent_store_fill.data = fill_head.data;
 
   // tracker state
   assign tracker_alloc_mask = readown_pop ? tracker_onehot(tracker_alloc_id) : '0;
   assign tracker_sent_mask = home_req_take ? tracker_onehot(home_req_q.trk) : '0;
   assign tracker_fill_mask = fill_pass ? tracker_onehot(fill_tracker) : '0;
-  assign tracker_free_mask = home_fau_fill.beat ? tracker_fill_mask : '0;
+  assign tracker_free_mask = fill_head.beat ? tracker_fill_mask : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,7 +287,7 @@ module fau_agent
       log_q.opcode <= OP_SWAP;
       log_q.size <= SZ_W;
       log_q.rid <= '0;
-      log_q.tag <= TAG_W'({home_fau_fill.beat, fill_tracker});
+      log_q.tag <= TAG_W'({fill_head.beat, fill_tracker});
       log_q.addr   <= fill_sent ?
           {tracker_tag_q[fill_tracker], tracker_loc_q[fill_tracker].set, OFFSET_W'(0)} : '0;
     end
@@ -308,27 +330,29 @@ module fau_agent
   end
 
   assign agent_sched_ack_done_valid = ack_done_valid_q;
-  assign agent_sched_ack_done_lte   = ack_done_lte_q;
+  assign agent_sched_ack_done_lte = ack_done_lte_q;
 
   // write-back slice
-  assign wb_advance                 = !wb_valid_q || home_fau_wb_ready;
-  assign agent_store_wb_ready       = ready && wb_advance;
-  assign wb_load                    = store_agent_wb_valid && agent_store_wb_ready;
+  // The ready to the store comes from the slice's own count, so the home's
+  // ready never reaches the outbound path in the same cycle.
+  assign agent_store_wb_ready = ready && wb_queue_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_valid_q <= 1'b0;
-    end else if (wb_advance) begin
-      wb_valid_q <= wb_load;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wb_load) wb_q <= store_agent_wb;
-  end
-
-  assign fau_home_wb_valid       = wb_valid_q;
-  assign fau_home_wb             = wb_q;
+  fau_fifo #(
+      .DEPTH(SLICE_DEPTH),
+      .WIDTH($bits(fau_wb_t))
+  ) u_wb_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(store_agent_wb_valid && ready),
+      .push_ready(wb_queue_ready),
+      .push_data (store_agent_wb),
+      .pop_valid (fau_home_wb_valid),
+      .pop_ready (home_fau_wb_ready),
+      .pop_data  (fau_home_wb),
+      // verilator lint_off PINCONNECTEMPTY
+      .count     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
 
   // snoop sequencer
   assign fau_home_snp_ready      = ready && (snoop_state_q == SNOOP_IDLE);
@@ -338,11 +362,10 @@ module fau_agent
   assign snoop_res_take          = (snoop_state_q == SNOOP_WAIT) && sched_agent_snoop_res_valid;
   assign snoop_miss_load         = snoop_res_take && (sched_agent_snoop_res == SNP_MISS);
 
-  assign snprsp_advance          = !snprsp_valid_q || home_fau_snprsp_ready;
-  assign agent_store_snp_ready   = ready && (snoop_state_q == SNOOP_DATA) && snprsp_advance;
+  assign agent_store_snp_ready   = ready && (snoop_state_q == SNOOP_DATA) && snprsp_queue_ready;
   assign snoop_hit_load          = store_agent_snp_valid && agent_store_snp_ready;
   assign snprsp_load             = snoop_miss_load || snoop_hit_load;
-  assign snprsp_take             = snprsp_valid_q && home_fau_snprsp_ready;
+  assign snprsp_take             = fau_home_snprsp_valid && home_fau_snprsp_ready;
 
   always_comb begin
     snoop_state_d = snoop_state_q;
@@ -355,7 +378,11 @@ module fau_agent
         end
       end
       SNOOP_DATA:  if (snoop_hit_load && store_agent_snp.beat) snoop_state_d = SNOOP_DRAIN;
-      SNOOP_DRAIN: if (snprsp_take) snoop_state_d = SNOOP_IDLE;
+      SNOOP_DRAIN: begin
+        if (snprsp_take && (snprsp_count == ($clog2(SLICE_DEPTH + 1))'(1))) begin
+          snoop_state_d = SNOOP_IDLE;
+        end
+      end
       default:     snoop_state_d = SNOOP_IDLE;
     endcase
   end
@@ -372,25 +399,27 @@ module fau_agent
     if (snoop_take) snoop_q <= home_fau_snp;
   end
 
-  // snoop response register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snprsp_valid_q <= 1'b0;
-    end else if (snprsp_load || snprsp_take) begin
-      snprsp_valid_q <= snprsp_load;
-    end
+  // snoop response slice, whose count gives the store its ready
+  always_comb begin
+    snprsp_beat.id   = snoop_q.id;
+    snprsp_beat.hit  = snoop_hit_load;
+    snprsp_beat.beat = snoop_hit_load && store_agent_snp.beat;
+    snprsp_beat.data = snoop_hit_load ? store_agent_snp.data : '0;
   end
 
-  always_ff @(posedge clk) begin
-    if (snprsp_load) begin
-      snprsp_q.id   <= snoop_q.id;
-      snprsp_q.hit  <= snoop_hit_load;
-      snprsp_q.beat <= snoop_hit_load && store_agent_snp.beat;
-      snprsp_q.data <= snoop_hit_load ? store_agent_snp.data : '0;
-    end
-  end
-
-  assign fau_home_snprsp_valid = snprsp_valid_q;
-  assign fau_home_snprsp       = snprsp_q;
+  fau_fifo #(
+      .DEPTH(SLICE_DEPTH),
+      .WIDTH($bits(fau_snprsp_t))
+  ) u_snprsp_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(snprsp_load),
+      .push_ready(snprsp_queue_ready),
+      .push_data (snprsp_beat),
+      .pop_valid (fau_home_snprsp_valid),
+      .pop_ready (home_fau_snprsp_ready),
+      .pop_data  (fau_home_snprsp),
+      .count     (snprsp_count)
+  );
 
 endmodule

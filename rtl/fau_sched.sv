@@ -235,7 +235,7 @@ module fau_sched
       .i_valid                       (sched_alu_issue_valid),
       .i_issue                       (sched_alu_issue),
       .alu_occ                       (alu_occ),
-      .store_sched_bank_hold         (bank_hold),
+      .snoop_bank_hold               (snoop_bank_hold),
       .eligible                      (eligible),
       .newfill                       (newfill),
       .head_entry                    (head_entry),

@@ -56,7 +56,9 @@ module fau_sched_issue
   logic           [NUM_LTE-1:0] pick;
   logic                         rr_used;
   fau_issue_t                   pick_op;
+  logic                         pick_held;
   // verilator lint_off UNUSEDSIGNAL
+  fau_bank_addr_t               pick_bank;
   fau_bank_addr_t               recheck_bank;
   // verilator lint_on UNUSEDSIGNAL
   logic                         recheck_ok;
@@ -111,6 +113,12 @@ module fau_sched_issue
     end
   end
 
+  // A held bank cancels the pick instead of taking its line out of the choice.
+  // The hold arrives late from the store, and the choice feeds the next-head
+  // update, so the hold only gates the commit like the stall does.
+  assign pick_bank = fau_bank_of(pick_op.loc, pick_op.wordpair);
+  assign pick_held = store_sched_bank_hold[pick_bank.bank];
+
   // rechecks use idle slots and take one by force after waiting
   assign recheck_bank = fau_bank_of(sync_sched_recheck.loc, sync_sched_recheck.wordpair);
   assign recheck_ok    = sync_sched_recheck_valid && i_load && !sync_sched_throttle
@@ -118,7 +126,7 @@ module fau_sched_issue
                          && !(snoop_block_valid && (sync_sched_recheck.loc == snoop_block_loc));
   assign recheck_force = (recheck_wait_q >= WAIT_W'(RECHECK_FORCE));
   assign recheck_take = recheck_ok && (recheck_force || !(pick_valid && slot_free));
-  assign commit = pick_valid && slot_free && i_load && !recheck_take;
+  assign commit = pick_valid && slot_free && i_load && !recheck_take && !pick_held;
 
   assign sched_sync_recheck_ready = recheck_take;
 

@@ -44,7 +44,7 @@ module fau_sched_table
     input  fau_issue_t                                      i_issue,
     // verilator lint_on UNUSEDSIGNAL
     input  fau_alu_occ_t [ALU_OCC_STAGES-1:0]               alu_occ,
-    input  logic         [     NUM_BANKS-1:0]               store_sched_bank_hold,
+    input  logic         [     NUM_BANKS-1:0]               snoop_bank_hold,
     output logic         [       NUM_LTE-1:0]               eligible,
     output logic         [       NUM_LTE-1:0]               newfill,
     output logic         [       NUM_LTE-1:0][ ENTRY_W-1:0] head_entry,
@@ -342,7 +342,7 @@ module fau_sched_table
                         && !ack_req_q[e] && !ack_wait_q[e];
       compack_vec[e] = ack_req_q[e];
       eligible[e]     = (state_q[e] == S_READY) && queued_q[e] && !fold_need_q[e]
-                        && !store_sched_bank_hold[{head_field_q[e].offset[5:4], line_q[e][0]}];
+                        && !snoop_bank_hold[{head_field_q[e].offset[5:4], line_q[e][0]}];
       newfill[e] = eligible[e] && ack_need_q[e];
       head_entry[e] = head_q[e];
       head_offset[e] = head_field_q[e].offset;

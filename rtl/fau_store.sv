@@ -36,6 +36,7 @@ module fau_store
     input  logic                                alu_store_rd_valid,
     input  fau_bank_addr_t                      alu_store_rd_addr,
     output logic                                store_alu_rd_gnt,
+    output logic           [     NUM_BANKS-1:0] store_alu_rd_block,
     output logic           [         ROW_W-1:0] store_alu_rd_data,
     input  logic                                alu_store_wr_valid,
     input  fau_bank_wr_t                        alu_store_wr,
@@ -101,7 +102,7 @@ module fau_store
   fau_size_e                                         merge_size;
   logic      [                  5:2]                 merge_offset;
   logic      [                 63:0]                 merge_addend;
-  logic                                              merge_ok;
+  logic      [         NUM_WAYS-1:0]                 merge_fits;
   logic      [            SET_W-1:0]                 query_set;
   logic      [         NUM_WAYS-1:0]                 query_partial;
   fau_loc_t                                          partial_wb_loc;
@@ -169,9 +170,9 @@ module fau_store
       .merge_size     (merge_size),
       .merge_offset   (merge_offset),
       .merge_addend   (merge_addend),
-      .merge_ok       (merge_ok),
       .query_set      (query_set),
-      .query_partial  (query_partial)
+      .query_partial  (query_partial),
+      .merge_fits     (merge_fits)
   );
 
   fau_store_banks u_banks (
@@ -183,6 +184,7 @@ module fau_store
       .alu_rd_valid(alu_store_rd_valid),
       .alu_rd_addr (alu_store_rd_addr),
       .alu_rd_gnt  (store_alu_rd_gnt),
+      .alu_rd_block(store_alu_rd_block),
       .alu_rd_data (store_alu_rd_data),
       .snp_req     (snp_req),
       .snp_row     (snp_row),
@@ -283,9 +285,9 @@ module fau_store
       .merge_size   (merge_size),
       .merge_offset (merge_offset),
       .merge_addend (merge_addend),
-      .merge_ok     (merge_ok),
       .query_set    (query_set),
       .query_partial(query_partial),
+      .merge_fits   (merge_fits),
       .victim_valid (victim_valid),
       .victim_loc   (victim_loc),
       .release_valid(sched_store_release_valid),

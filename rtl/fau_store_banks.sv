@@ -4,13 +4,14 @@ module fau_store_banks
     input logic clk,
     input logic rst_n,
 
-    input  logic                       alu_wr_valid,
-    input  fau_bank_addr_t             alu_wr_addr,
-    input  logic           [ROW_W-1:0] alu_wr_data,
-    input  logic                       alu_rd_valid,
-    input  fau_bank_addr_t             alu_rd_addr,
-    output logic                       alu_rd_gnt,
-    output logic           [ROW_W-1:0] alu_rd_data,
+    input  logic                           alu_wr_valid,
+    input  fau_bank_addr_t                 alu_wr_addr,
+    input  logic           [    ROW_W-1:0] alu_wr_data,
+    input  logic                           alu_rd_valid,
+    input  fau_bank_addr_t                 alu_rd_addr,
+    output logic                           alu_rd_gnt,
+    output logic           [    ROW_W-1:0] alu_rd_data,
+    output logic           [NUM_BANKS-1:0] alu_rd_block,
 
     input  logic [ NUM_BANKS-1:0] snp_req,
     input  logic [BANK_ROW_W-1:0] snp_row,
@@ -57,6 +58,7 @@ module fau_store_banks
   logic [NUM_BANKS-1:0]                 wb_refused;
   logic [NUM_BANKS-1:0]                 hold_d;
   logic [NUM_BANKS-1:0]                 store_refused_q;
+  logic [NUM_BANKS-1:0]                 store_refused_d;
 
   always_comb begin
     alu_wr_req = '0;
@@ -65,12 +67,14 @@ module fau_store_banks
     if (alu_rd_valid) alu_rd_req[alu_rd_addr.bank] = 1'b1;
   end
 
-  // ranking: alu write, snoop read, alu read, fill write, victim read, fold
-  // A fill, victim or fold access refused with none granted goes ahead of the
-  // next alu read. Without it an op stream can keep a bank's alu reads and
-  // writes in alternate cycles and starve these accesses despite the hold.
-  assign snp_gnt    = snp_req & ~alu_wr_req;
-  assign alu_rd_win = alu_rd_req & ~alu_wr_req & ~snp_req & ~store_refused_q;
+  // ranking: alu write, alu read, snoop read, fill write, victim read, fold
+  // The alu read is granted from registered state only, so the alu decides its
+  // stall from the same terms and no store request reaches the scheduler's
+  // issue in the cycle it is made. A store access refused with none granted
+  // goes ahead of the next alu read. Without it an op stream can keep a bank's
+  // alu reads and writes in alternate cycles and starve it despite the hold.
+  assign alu_rd_win = alu_rd_req & ~alu_wr_req & ~store_refused_q;
+  assign snp_gnt    = snp_req & ~alu_wr_req & ~alu_rd_win;
   assign fill_gnt   = fill_req & ~alu_wr_req & ~snp_req & ~alu_rd_win;
   assign wb_gnt     = wb_req & ~alu_wr_req & ~snp_req & ~alu_rd_win & ~fill_req;
   assign fold_gnt   = fold_req & ~alu_wr_req & ~snp_req & ~alu_rd_win & ~fill_req & ~wb_req;
@@ -86,10 +90,10 @@ module fau_store_banks
         we[b]    = 1'b1;
         addr[b]  = alu_wr_addr.row;
         wdata[b] = alu_wr_data;
-      end else if (snp_req[b]) begin
-        addr[b] = snp_row;
       end else if (alu_rd_win[b]) begin
         addr[b] = alu_rd_addr.row;
+      end else if (snp_req[b]) begin
+        addr[b] = snp_row;
       end else if (fill_req[b]) begin
         we[b]   = 1'b1;
         addr[b] = fill_row[b];
@@ -125,6 +129,11 @@ module fau_store_banks
 
   assign alu_rd_data = bank_rdata[alu_rd_bank_q];
 
+  // the alu keeps its own copy of the next cycle's blocked banks
+  assign store_refused_d = (snp_refused | fill_refused | wb_refused | fold_refused)
+                         & ~(snp_gnt | fill_gnt | wb_gnt | fold_gnt);
+  assign alu_rd_block = store_refused_d;
+
   // bank hold after two refusals in a row, then the streak restarts
   assign snp_refused = snp_req & ~snp_gnt;
   assign alu_rd_refused = alu_rd_req & ~alu_rd_win;
@@ -149,8 +158,7 @@ module fau_store_banks
       fill_refused_q <= fill_refused & ~fill_refused_q;
       wb_refused_q <= wb_refused & ~wb_refused_q;
       fold_refused_q <= fold_refused & ~fold_refused_q;
-      store_refused_q  <= (fill_refused | wb_refused | fold_refused)
-                        & ~(fill_gnt | wb_gnt | fold_gnt);
+      store_refused_q <= store_refused_d;
       bank_hold <= hold_d;
     end
   end

@@ -44,6 +44,7 @@ module fau_store_fill
   logic      [    SLOTS-1:0]                busy_q;
   logic      [    SLOTS-1:0]                whole_q;
   logic      [    SLOTS-1:0][WORDPAIRS-1:0] need_q;
+  logic      [    SLOTS-1:0]                pend_q;
   slot_hdr_t                                hdr_q      [SLOTS];
   logic      [LINE_BITS-1:0]                data_q     [SLOTS];
 
@@ -67,8 +68,22 @@ module fau_store_fill
   end
 
   // victim read-out clears each slot's way for its row writes
+  // The tags answer late, so their answer is registered and the row writes
+  // start a cycle later. A new header counts as pending until its own answer
+  // is in. The bit only falls while a slot waits, because a way that takes a
+  // fill is pinned and never chosen as a victim.
   for (genvar s = 0; s < SLOTS; s++) begin : g_pend
     assign pend_loc[s] = hdr_q[s].loc;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q <= '1;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        pend_q[s] <= pend[s] || (accept && !fill.beat && wr_q == SLOT_W'(s));
+      end
+    end
   end
 
   // row writes as soon as a beat is in, the older slot first on a bank
@@ -80,7 +95,7 @@ module fau_store_fill
       s = int'(rd_q) + k;
       if (s >= SLOTS) s -= SLOTS;
       for (int wp = 0; wp < WORDPAIRS; wp++) begin
-        if (busy_q[s] && !pend[s] && need_q[s][wp]) begin
+        if (busy_q[s] && !pend_q[s] && need_q[s][wp]) begin
           bank_req[{wp[1:0], hdr_q[s].loc.set[0]}]  = 1'b1;
           bank_slot[{wp[1:0], hdr_q[s].loc.set[0]}] = SLOT_W'(s);
         end

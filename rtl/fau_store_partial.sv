@@ -9,9 +9,9 @@ module fau_store_partial
     input  fau_size_e                merge_size,
     input  logic      [         5:2] merge_offset,
     input  logic      [        63:0] merge_addend,
-    output logic                     merge_ok,
     input  logic      [   SET_W-1:0] query_set,
     output logic      [NUM_WAYS-1:0] query_partial,
+    output logic      [NUM_WAYS-1:0] merge_fits,
 
     input logic     victim_valid,
     input fau_loc_t victim_loc,
@@ -99,6 +99,11 @@ module fau_store_partial
   endfunction
 
   // merge decision in the tag pipeline slot
+  // Whether a merge fits is worked out for every way of the looked-up set, so
+  // the tags pick the answer with their hit way. Nothing here waits for the
+  // hit. A location has at most one slot.
+  logic       [ SLOTS-1:0] way_hits   [NUM_WAYS];
+  logic       [ SLOTS-1:0] lane_ok;
   logic       [ SLOTS-1:0] merge_hits;
   logic       [SLOT_W-1:0] merge_slot;
   logic       [SLOT_W-1:0] free_slot;
@@ -106,33 +111,30 @@ module fau_store_partial
   logic       [       2:0] merge_lane;
   lane_mode_e              merge_mode;
   logic                    merge_new;
-  logic                    merge_fits;
+  logic                    merge_ok;
 
-  assign merge_hits = slots_at(merge_loc);
   assign merge_lane = merge_offset[5:3];
   assign merge_mode = (merge_size == SZ_W) ? LANE_W32 : LANE_W64;
   assign free_any   = (valid_q != '1);
   assign free_slot  = first_of(~valid_q);
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      lane_ok[s] = !folding_q[s] && !leaving_q[s]
+                && (mode_q[s][merge_lane] == LANE_FREE || mode_q[s][merge_lane] == merge_mode);
+    end
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      way_hits[w] = slots_at('{set: query_set, way: WAY_W'(w)});
+      query_partial[w] = (way_hits[w] != '0);
+      merge_fits[w]    = (merge_size != SZ_Q)
+                      && ((way_hits[w] == '0) ? free_any : ((way_hits[w] & lane_ok) != '0));
+    end
+  end
+
+  assign merge_hits = way_hits[merge_loc.way];
   assign merge_new  = (merge_hits == '0);
   assign merge_slot = merge_new ? free_slot : first_of(merge_hits);
-
-  always_comb begin
-    merge_fits = 1'b0;
-    if (merge_new) begin
-      merge_fits = free_any;
-    end else if (!(|(merge_hits & (folding_q | leaving_q)))) begin
-      merge_fits = mode_q[merge_slot][merge_lane] == LANE_FREE
-                || mode_q[merge_slot][merge_lane] == merge_mode;
-    end
-  end
-
-  assign merge_ok = merge_valid && (merge_size != SZ_Q) && merge_fits;
-
-  always_comb begin
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      query_partial[w] = |slots_at('{set: query_set, way: WAY_W'(w)});
-    end
-  end
+  assign merge_ok   = merge_valid && merge_fits[merge_loc.way];
 
   // accumulate one cycle after the decision
   logic              add_valid_q;
@@ -180,6 +182,7 @@ module fau_store_partial
 
   fold_state_e                 fold_state_q;
   logic        [   SLOT_W-1:0] fold_slot_q;
+  fau_loc_t                    fold_loc_q;
   logic        [WORDPAIRS-1:0] fold_need_q;
   logic        [WORDPAIRS-1:0] fold_got_q;
   logic        [    ROW_W-1:0] fold_rows_q     [WORDPAIRS];
@@ -196,7 +199,10 @@ module fau_store_partial
   logic                        fold_cancel;
   fau_loc_t                    cur_loc;
 
-  assign cur_loc       = loc_q[fold_slot_q];
+  // A slot keeps its location while it is valid, so the fold's location is
+  // copied at the start. The outbound path and the bank requests then start
+  // from a flop instead of the slot select.
+  assign cur_loc       = fold_loc_q;
   assign fold_busy     = (fold_state_q != FOLD_IDLE);
   assign fold_busy_loc = cur_loc;
   assign pend_hits     = fold_pend_q ? slots_at(fold_pend_loc_q) : '0;
@@ -274,6 +280,10 @@ module fau_store_partial
         fold_need_q  <= '0;
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fold_start) fold_loc_q <= loc_q[start_slot];
   end
 
   always_ff @(posedge clk) begin

@@ -57,9 +57,9 @@ module fau_store_tags
     output fau_size_e                merge_size,
     output logic      [         5:2] merge_offset,
     output logic      [        63:0] merge_addend,
-    input  logic                     merge_ok,
     output logic      [   SET_W-1:0] query_set,
-    input  logic      [NUM_WAYS-1:0] query_partial
+    input  logic      [NUM_WAYS-1:0] query_partial,
+    input  logic      [NUM_WAYS-1:0] merge_fits
 );
 
   localparam int unsigned NUM_LOCS = NUM_SETS * NUM_WAYS;
@@ -238,6 +238,7 @@ module fau_store_tags
   logic                           pin_v;
   logic            [   WAY_W-1:0] pin_way_v;
   logic                           alloc_v;
+  logic                           merge_ok;
   fau_lookup_res_t                res_v;
 
   assign set_v = fau_set_of(lookup_v.line);
@@ -305,6 +306,7 @@ module fau_store_tags
   assign merge_size = lookup_v.size;
   assign merge_offset = lookup_v.offset;
   assign merge_addend = lookup_v.addend;
+  assign merge_ok = merge_valid && merge_fits[hit_way_v];
 
   // stage output
   always_ff @(posedge clk or negedge rst_n) begin

@@ -119,6 +119,7 @@ module fau_top
   logic            [         LTE_W-1:0] store_sched_filled_lte;
   logic            [     NUM_BANKS-1:0] store_sched_bank_hold;
   logic                                 store_alu_rd_gnt;
+  logic            [     NUM_BANKS-1:0] store_alu_rd_block;
   logic            [         ROW_W-1:0] store_alu_rd_data;
   logic                                 store_alu_watched;
   logic                                 store_agent_fill_ready;
@@ -309,6 +310,7 @@ module fau_top
       .alu_store_rd_valid            (alu_store_rd_valid),
       .alu_store_rd_addr             (alu_store_rd_addr),
       .store_alu_rd_gnt              (store_alu_rd_gnt),
+      .store_alu_rd_block            (store_alu_rd_block),
       .store_alu_rd_data             (store_alu_rd_data),
       .alu_store_wr_valid            (alu_store_wr_valid),
       .alu_store_wr                  (alu_store_wr),
@@ -343,6 +345,7 @@ module fau_top
       .alu_store_rd_valid   (alu_store_rd_valid),
       .alu_store_rd_addr    (alu_store_rd_addr),
       .store_alu_rd_gnt     (store_alu_rd_gnt),
+      .store_alu_rd_block   (store_alu_rd_block),
       .store_alu_rd_data    (store_alu_rd_data),
       .alu_store_wr_valid   (alu_store_wr_valid),
       .alu_store_wr         (alu_store_wr),

@@ -65,6 +65,7 @@ module fau_agent_snoop
   snoop_step_e                  step_q;
   logic        [SNOOP_ID_W-1:0] id_q;
   logic                         hit_q;
+  logic                         home_beat_q;
   logic        [     OWN_W-1:0] own_q;
   logic                         snoop_take;
   logic                         snprsp_take;
@@ -148,9 +149,10 @@ module fau_agent_snoop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_q <= SNP_IDLE;
-      id_q   <= '0;
-      hit_q  <= 1'b0;
-      own_q  <= '0;
+      id_q <= '0;
+      hit_q <= 1'b0;
+      own_q <= '0;
+      home_beat_q <= 1'b0;
     end else begin
       unique case (step_q)
         SNP_IDLE: begin
@@ -170,6 +172,7 @@ module fau_agent_snoop
         SNP_BEAT1: if (store_take) step_q <= SNP_SENT;
         default:   ;
       endcase
+      if (snprsp_take) home_beat_q <= fau_home_snprsp.hit && !fau_home_snprsp.beat;
       if (snprsp_take && (!fau_home_snprsp.hit || fau_home_snprsp.beat)) begin
         step_q <= SNP_IDLE;
         own_q  <= '0;
@@ -209,7 +212,8 @@ module fau_agent_snoop
         assert (fau_home_snprsp.id == id_q);
         assert (fau_home_snprsp.hit == hit_q);
         if (!hit_q) assert (step_q == SNP_SENT && !fau_home_snprsp.beat);
-        if (hit_q) assert (fau_home_snprsp.beat == (step_q == SNP_SENT));
+        if (hit_q) assert (fau_home_snprsp.beat == home_beat_q);
+        if (hit_q && fau_home_snprsp.beat) assert (step_q == SNP_SENT);
       end
       if (step_q == SNP_IDLE) assert (!fau_home_snprsp_valid);
       assert (own_q <= OWN_W'(OWN_BOUND));

@@ -180,18 +180,21 @@ module fau_agent_tracker
     if (push) lte_line_q[sched_agent_readown.lte] <= sched_agent_readown.line;
   end
 
-  // trackers as the home sees them
+  // trackers as the home sees them, with fill beats judged as they leave the
+  // agent's input slice in arrival order
   assign req_take = fau_home_req_valid && home_fau_req_ready;
-  assign fill_take = home_fau_fill_valid && fau_home_fill_ready;
-  assign fill_trk = home_fau_fill.trk;
-  assign fill_legal = ((tracker_q[fill_trk] == TRK_SENT) && !home_fau_fill.beat)
-                   || ((tracker_q[fill_trk] == TRK_BEAT0) && home_fau_fill.beat);
+  assign fill_take = u_dut.fill_take;
+  assign fill_trk = u_dut.fill_head.trk;
+  assign fill_legal = ((tracker_q[fill_trk] == TRK_SENT) && !u_dut.fill_head.beat)
+                   || ((tracker_q[fill_trk] == TRK_BEAT0) && u_dut.fill_head.beat);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int t = 0; t < NUM_TRACKERS; t++) tracker_q[t] <= TRK_IDLE;
     end else begin
-      if (fill_take && fill_legal) tracker_q[fill_trk] <= home_fau_fill.beat ? TRK_IDLE : TRK_BEAT0;
+      if (fill_take && fill_legal) begin
+        tracker_q[fill_trk] <= u_dut.fill_head.beat ? TRK_IDLE : TRK_BEAT0;
+      end
       if (req_take) tracker_q[fau_home_req.trk] <= TRK_SENT;
       if (u_dut.readown_pop) tracker_q[u_dut.tracker_alloc_id] <= TRK_ALLOC;
     end
@@ -270,6 +273,10 @@ module fau_agent_tracker
           == LTE_W'(u_dut.u_readown_queue.rd_ptr_q + u_dut.u_readown_queue.stored_q));
       assert (u_dut.u_readown_queue.head_count_q + 2'(u_dut.u_readown_queue.read_q) <= 2'd2);
       if (u_dut.home_req_valid_q) assert (ready);
+      assert (u_dut.u_fill_queue.count_q <= 2'd2);
+      assert (u_dut.u_fill_queue.wr_ptr_q
+          == 1'(u_dut.u_fill_queue.rd_ptr_q + u_dut.u_fill_queue.count_q));
+      if (fill_take) assert (u_dut.fill_head_valid);
       for (int l = 0; l < NUM_LTE; l++) begin
         for (int m = l + 1; m < NUM_LTE; m++) begin
           if (lte_busy_q[l] && lte_busy_q[m]) assert (lte_line_q[l] != lte_line_q[m]);

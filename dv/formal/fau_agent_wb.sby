@@ -1,17 +1,19 @@
 [options]
 mode prove
+depth 4
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
-read_slang -DFAU_REDUCED -USYNTHESIS fau_pkg.sv fau_ram_1r1w.sv fau_agent_queue.sv fau_agent.sv fau_agent_wb.sv --top fau_agent_wb
+read_slang -DFAU_REDUCED -USYNTHESIS fau_pkg.sv fau_ram_1r1w.sv fau_fifo.sv fau_agent_queue.sv fau_agent.sv fau_agent_wb.sv --top fau_agent_wb
 prep -top fau_agent_wb
 memory_map
 
 [files]
 ../../rtl/fau_pkg.sv
 ../../rtl/fau_ram_1r1w.sv
+../../rtl/fau_fifo.sv
 ../../rtl/fau_agent_queue.sv
 ../../rtl/fau_agent.sv
 fau_agent_wb.sv

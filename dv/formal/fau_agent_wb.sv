@@ -52,8 +52,8 @@ module fau_agent_wb
   logic                        started_q = 1'b0;
   logic                        store_take;
   logic                        home_take;
-  fau_wb_t                     held_q;
-  logic                        held_valid_q;
+  fau_wb_t                     held_q                     [2];
+  logic           [       1:0] held_count_q;
 
   fau_agent u_dut (
       .clk                        (clk),
@@ -122,26 +122,43 @@ module fau_agent_wb
       assume (store_agent_wb_valid && (store_agent_wb == $past(store_agent_wb)));
   end
 
-  // the one beat between the store and the home
+  // the beats between the store and the home, oldest first
   assign store_take = store_agent_wb_valid && agent_store_wb_ready;
   assign home_take  = fau_home_wb_valid && home_fau_wb_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) held_valid_q <= 1'b0;
-    else if (store_take || home_take) held_valid_q <= store_take;
+    if (!rst_n) begin
+      held_count_q <= '0;
+    end else begin
+      held_count_q <= held_count_q + 2'(store_take) - 2'(home_take);
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (store_take) held_q <= store_agent_wb;
+    if (home_take) held_q[0] <= held_q[1];
+    if (store_take) held_q[held_count_q-2'(home_take)] <= store_agent_wb;
   end
 
   // checks
   always_comb begin
     if (rst_n) begin
-      if (store_take) assert (!held_valid_q || home_take);
-      assert (fau_home_wb_valid == held_valid_q);
-      if (fau_home_wb_valid) assert (fau_home_wb == held_q);
+      assert (held_count_q <= 2'd2);
+      assert (fau_home_wb_valid == (held_count_q != '0));
+      if (fau_home_wb_valid) assert (fau_home_wb == held_q[0]);
       if (!ready) assert (!agent_store_wb_ready);
+      if (ready && (held_count_q < 2'd2)) assert (agent_store_wb_ready);
+    end
+  end
+
+  // induction strengthening, the slice holds the same beats in the same order
+  always_comb begin
+    if (rst_n) begin
+      assert (u_dut.u_wb_queue.count_q == held_count_q);
+      assert (u_dut.u_wb_queue.wr_ptr_q
+          == 1'(u_dut.u_wb_queue.rd_ptr_q + u_dut.u_wb_queue.count_q));
+      if (held_count_q == 2'd2) begin
+        assert (u_dut.u_wb_queue.mem_q[1'(u_dut.u_wb_queue.rd_ptr_q+1'b1)] == held_q[1]);
+      end
     end
   end
 

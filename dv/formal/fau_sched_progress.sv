@@ -183,12 +183,18 @@ module fau_sched_progress
       assert ((u_issue.u_line_arb.mask_q == '0)
               || ((u_issue.u_line_arb.mask_q | (u_issue.u_line_arb.mask_q - 1'b1)) == '1));
       assert (int'(rr_others_q) + ahead(u_issue.u_line_arb.mask_q, track_q) <= NUM_LTE - 2);
-      // an eligible line issues in every cycle that the alu, a slot and the
-      // synchronization unit allow, except for a forced recheck
+      // an eligible line issues in every cycle that the alu, a slot, the
+      // synchronization unit and the bank of its head allow, except for a
+      // forced recheck, and never into a held bank
       if ((eligible != '0) && !throttle && (u_issue.slots_q != '0)
-          && (!sched_alu_issue_valid || !alu_sched_stall)) begin
+          && (!sched_alu_issue_valid || !alu_sched_stall)
+          && !bank_hold[fau_bank_of(
+              u_issue.pick_op.loc, u_issue.pick_op.wordpair
+          ).bank]) begin
         assert (commit || (sched_sync_recheck_ready && u_issue.recheck_force));
       end
+      if (commit)
+        assert (!bank_hold[fau_bank_of(lte_loc[commit_lte], head_offset[commit_lte][5:4]).bank]);
     end
   end
 

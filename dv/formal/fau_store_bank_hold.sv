@@ -48,6 +48,7 @@ module fau_store_bank_hold
   logic                                               alu_store_rd_valid;
   fau_bank_addr_t                                     alu_store_rd_addr;
   logic                                               store_alu_rd_gnt;
+  logic           [     NUM_BANKS-1:0]                store_alu_rd_block;
   logic           [         ROW_W-1:0]                store_alu_rd_data;
   logic                                               alu_store_wr_valid;
   fau_bank_wr_t                                       alu_store_wr;
@@ -94,6 +95,7 @@ module fau_store_bank_hold
       .alu_store_rd_valid   (alu_store_rd_valid),
       .alu_store_rd_addr    (alu_store_rd_addr),
       .store_alu_rd_gnt     (store_alu_rd_gnt),
+      .store_alu_rd_block   (store_alu_rd_block),
       .store_alu_rd_data    (store_alu_rd_data),
       .alu_store_wr_valid   (alu_store_wr_valid),
       .alu_store_wr         (alu_store_wr),
@@ -119,6 +121,7 @@ module fau_store_bank_hold
       .alu_rd_valid(alu_store_rd_valid),
       .alu_rd_addr (alu_store_rd_addr),
       .alu_rd_gnt  (store_alu_rd_gnt),
+      .alu_rd_block(store_alu_rd_block),
       .alu_rd_data (store_alu_rd_data),
       .snp_req     (snp_req),
       .snp_row     (snp_row),
@@ -239,6 +242,11 @@ module fau_store_bank_hold
 
   always_comb begin
     if (rst_n) assert (wait_q <= bound_of(watch_req));
+  end
+
+  // the alu stalls exactly when the arbiter refuses its read
+  always_comb begin
+    if (rst_n) assert (alu_sched_stall == (alu_store_rd_valid && !store_alu_rd_gnt));
   end
 
 endmodule

@@ -28,8 +28,8 @@ module fau_store_gone_partial
     input fau_loc_t watch_loc
 );
 
-  logic                                 merge_ok;
   logic     [  NUM_WAYS-1:0]            query_partial;
+  logic     [  NUM_WAYS-1:0]            merge_fits;
   logic     [  2*BEAT_W-1:0]            wb_acc;
   logic     [           7:0]            wb_split;
   logic     [  2*BEAT_W-1:0]            snp_acc;
@@ -50,9 +50,9 @@ module fau_store_gone_partial
       .merge_size   (merge_size),
       .merge_offset (merge_offset),
       .merge_addend (merge_addend),
-      .merge_ok     (merge_ok),
       .query_set    (query_set),
       .query_partial(query_partial),
+      .merge_fits   (merge_fits),
       .victim_valid (victim_valid),
       .victim_loc   (victim_loc),
       .release_valid(release_valid),
@@ -116,8 +116,13 @@ module fau_store_gone_partial
       if (asked) reading_q <= 1'b1;
       if (read_out) reading_q <= 1'b0;
       if (read_out) gone_q <= 1'b1;
-      if (merge_ok && merge_loc == watch_loc) gone_q <= 1'b0;
+      if (u_dut.merge_ok && merge_loc == watch_loc) gone_q <= 1'b0;
     end
+  end
+
+  // the tags ask about the set of their merge
+  always_comb begin
+    if (merge_valid) assume (query_set == merge_loc.set);
   end
 
   // a line being read out is EVICTING or held by its snoop entry, so no

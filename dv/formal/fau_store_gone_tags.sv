@@ -34,8 +34,8 @@ module fau_store_gone_tags
     input fau_loc_t                          watchq_loc,
     input fau_loc_t                          dirty_loc,
     input fau_loc_t     [               1:0] pend_loc,
-    input logic                              merge_ok,
     input logic         [      NUM_WAYS-1:0] query_partial,
+    input logic         [      NUM_WAYS-1:0] merge_fits,
 
     input logic [     SET_W-1:0] watch_set,
     input logic [LINE_TAG_W-1:0] watch_tag
@@ -108,9 +108,9 @@ module fau_store_gone_tags
       .merge_size     (merge_size),
       .merge_offset   (merge_offset),
       .merge_addend   (merge_addend),
-      .merge_ok       (merge_ok),
       .query_set      (query_set),
-      .query_partial  (query_partial)
+      .query_partial  (query_partial),
+      .merge_fits     (merge_fits)
   );
 
   logic                    started_q = 1'b0;

@@ -50,6 +50,7 @@ module fau_agent_chk
     input logic           agent_regs_log_valid,
     input fau_log_t       agent_regs_log,
 
+    input logic                    fill_pop,
     input logic                    readown_pop,
     input logic [       TRK_W-1:0] tracker_alloc_id,
     input logic [NUM_TRACKERS-1:0] tracker_busy_q
@@ -74,15 +75,31 @@ module fau_agent_chk
   logic         [      ADDR_W-1:0] drop_addr;
   logic                            tracker_line_clash;
 
+  // beats taken from the home and not yet passed on or dropped, judged on arrival
+  typedef struct packed {
+    fau_fill_t         fill;
+    logic              expected;
+    logic [ADDR_W-1:0] drop_addr;
+    logic [LINE_W-1:0] line;
+    logic [LTE_W-1:0]  lte;
+    logic [WAY_W-1:0]  way;
+  } fill_held_t;
+
+  localparam int unsigned SLICE_DEPTH = 2;
+  fill_held_t                    fill_queue        [$];
+  logic       [NUM_TRACKERS-1:0] slice_last_beat;
+  fill_held_t                    fill_front;
+  fill_held_t                    fill_arrival;
+
   // snoop bookkeeping
-  logic                            snoop_open_q;
-  logic                            snoop_at_sched_q;
-  logic                            snoop_hit_beat1_q;
-  logic         [  SNOOP_ID_W-1:0] snoop_id_q;
-  logic                            snoop_take;
-  logic                            snprsp_take;
-  logic                            store_snp_take;
-  logic                            store_snp_beat_q;
+  logic                          snoop_open_q;
+  logic                          snoop_at_sched_q;
+  logic                          snoop_hit_beat1_q;
+  logic       [  SNOOP_ID_W-1:0] snoop_id_q;
+  logic                          snoop_take;
+  logic                          snprsp_take;
+  logic                          store_snp_take;
+  logic                          store_snp_beat_q;
 
   // agent's own cycles on an open snoop
   localparam int unsigned SNOOP_OWN_BOUND = 4;
@@ -100,10 +117,10 @@ module fau_agent_chk
   logic                       ack_done_expected_q;
   logic         [  LTE_W-1:0] ack_done_lte_q;
 
-  // the write-back beat held between the store and the home
+  // write-back beats and snoop response data held between the store and the home
   logic                       wb_store_take;
-  logic                       wb_held_valid_q;
-  fau_wb_t                    wb_held_q;
+  fau_wb_t                    wb_queue            [$];
+  logic         [ BEAT_W-1:0] snp_data_queue      [$];
 
   // write-back order
   logic                       wb_take;
@@ -205,12 +222,45 @@ module fau_agent_chk
   assign wb_store_take = store_agent_wb_valid && agent_store_wb_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) wb_held_valid_q <= 1'b0;
-    else if (wb_store_take || wb_take) wb_held_valid_q <= wb_store_take;
+    if (!rst_n) begin
+      wb_queue.delete();
+      snp_data_queue.delete();
+    end else begin
+      if (wb_take && (wb_queue.size() != 0)) void'(wb_queue.pop_front());
+      if (wb_store_take) wb_queue.push_back(store_agent_wb);
+      if (snprsp_take && fau_home_snprsp.hit && (snp_data_queue.size() != 0)) begin
+        void'(snp_data_queue.pop_front());
+      end
+      if (store_snp_take) snp_data_queue.push_back(store_agent_snp.data);
+    end
   end
 
-  always_ff @(posedge clk) begin
-    if (wb_store_take) wb_held_q <= store_agent_wb;
+  // fill beats in the agent's input slice
+  always_comb begin
+    fill_arrival.fill      = home_fau_fill;
+    fill_arrival.expected  = fill_expected;
+    fill_arrival.drop_addr = drop_addr;
+    fill_arrival.line      = fill_line;
+    fill_arrival.lte       = tracker_lte_q[fill_tracker];
+    fill_arrival.way       = tracker_way_q[fill_tracker];
+    fill_front             = '0;
+    if (fill_queue.size() != 0) fill_front = fill_queue[0];
+    // a tracker stays busy until its last beat has left the slice
+    slice_last_beat = '0;
+    foreach (fill_queue[i]) begin
+      if (fill_queue[i].expected && fill_queue[i].fill.beat) begin
+        slice_last_beat[fill_queue[i].fill.trk] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_queue.delete();
+    end else begin
+      if (fill_pop && (fill_queue.size() != 0)) void'(fill_queue.pop_front());
+      if (fill_take) fill_queue.push_back(fill_arrival);
+    end
   end
 
   assign compack_push = sched_agent_compack_valid && agent_sched_compack_ready;
@@ -288,7 +338,8 @@ module fau_agent_chk
 
   a_tracker_alloc_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tracker_busy_q == (outstanding_q | ((fau_home_req_valid && (int'(fau_home_req.trk) < NUM_TRACKERS)) ?
+    tracker_busy_q == (outstanding_q | slice_last_beat
+                       | ((fau_home_req_valid && (int'(fau_home_req.trk) < NUM_TRACKERS)) ?
         NUM_TRACKERS'(1) << fau_home_req.trk : '0)));
 
   a_one_tracker_per_line :
@@ -306,36 +357,42 @@ module fau_agent_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ready && sched_agent_compack_valid |-> agent_sched_compack_ready);
 
-  // fills
+  // fills pass the slice in order, the expected ones to the store
+  a_fill_slice_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_queue.size() <= SLICE_DEPTH);
+
+  a_fill_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_pop |-> fill_queue.size() != 0);
+
   a_fill_forward_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_forward |-> fill_take && fill_expected);
+  assert property (@(posedge clk) disable iff (!rst_n) fill_forward |-> fill_pop && fill_front.expected);
 
   a_fill_expected_forwarded :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_take && fill_expected |-> fill_forward);
+  assert property (@(posedge clk) disable iff (!rst_n) fill_pop && fill_front.expected |-> fill_forward);
 
   a_fill_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_forward |-> agent_store_fill.line_tag == fau_tag_of(
-      fill_line
+      fill_front.line
   ) && agent_store_fill.loc.set == fau_set_of(
-      fill_line
-  ) && agent_store_fill.loc.way == tracker_way_q[fill_tracker] &&
-      agent_store_fill.lte == tracker_lte_q[fill_tracker] &&
-      agent_store_fill.beat == home_fau_fill.beat && agent_store_fill.data == home_fau_fill.data);
+      fill_front.line
+  ) && agent_store_fill.loc.way == fill_front.way && agent_store_fill.lte == fill_front.lte &&
+      agent_store_fill.beat == fill_front.fill.beat &&
+      agent_store_fill.data == fill_front.fill.data);
 
   a_fill_drop_logged :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fill_take && !fill_expected |=> agent_regs_log_valid && agent_regs_log.code == ST_LOG_FILL &&
+    fill_pop && !fill_front.expected |=> agent_regs_log_valid && agent_regs_log.code == ST_LOG_FILL &&
         agent_regs_log.tag == TAG_W'($past(
-      {home_fau_fill.beat, fill_tracker}
+      {fill_front.fill.beat, fill_front.fill.trk}
   )) && agent_regs_log.opcode == OP_SWAP && agent_regs_log.size == SZ_W &&
       agent_regs_log.rid == '0 && agent_regs_log.addr == $past(
-      drop_addr
+      fill_front.drop_addr
   ));
 
   a_log_only_after_drop :
   assert property (@(posedge clk) disable iff (!rst_n) agent_regs_log_valid |-> $past(
-      fill_take && !fill_expected
+      fill_pop && !fill_front.expected
   ));
 
   // snoops
@@ -369,10 +426,12 @@ module fau_agent_chk
 
   a_snprsp_hit_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-    store_snp_take |=> fau_home_snprsp_valid && fau_home_snprsp.hit &&
-        fau_home_snprsp.data == $past(
-      store_agent_snp.data
-  ));
+    fau_home_snprsp_valid && fau_home_snprsp.hit |->
+        snp_data_queue.size() != 0 && fau_home_snprsp.data == snp_data_queue[0]);
+
+  a_snprsp_hit_from_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_snp_take |=> fau_home_snprsp_valid && fau_home_snprsp.hit);
 
   a_snoop_own_bound :
   assert property (@(posedge clk) disable iff (!rst_n) snoop_own_q <= 8'(SNOOP_OWN_BOUND));
@@ -397,17 +456,16 @@ module fau_agent_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     agent_sched_ack_done_valid |-> agent_sched_ack_done_lte == ack_done_lte_q);
 
-  // write-back beats pass once and unchanged
-  a_wb_no_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wb_store_take |-> !wb_held_valid_q || wb_take);
+  // write-back beats pass once, in order and unchanged
+  a_wb_slice_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_queue.size() <= SLICE_DEPTH);
 
   a_wb_passed_once :
-  assert property (@(posedge clk) disable iff (!rst_n) fau_home_wb_valid == wb_held_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n) fau_home_wb_valid == (wb_queue.size() != 0));
 
   a_wb_unchanged :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fau_home_wb_valid |-> fau_home_wb == wb_held_q);
+    fau_home_wb_valid |-> fau_home_wb == wb_queue[0]);
 
   // write-back order
   a_wb_beat_order :
@@ -526,6 +584,7 @@ bind fau_agent fau_agent_chk u_fau_agent_chk (
     .agent_store_snp_ready      (agent_store_snp_ready),
     .agent_regs_log_valid       (agent_regs_log_valid),
     .agent_regs_log             (agent_regs_log),
+    .fill_pop                   (fill_take),
     .readown_pop                (readown_pop),
     .tracker_alloc_id           (tracker_alloc_id),
     .tracker_busy_q             (tracker_busy_q)

@@ -99,6 +99,10 @@ module fau_alu_chk
       alu_occ[0]
   ));
 
+  a_stall_is_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_sched_stall == (alu_store_rd_valid && !store_alu_rd_gnt));
+
   a_stall_makes_bubble :
   assert property (@(posedge clk) disable iff (!rst_n) alu_sched_stall |=> !alu_occ[1].valid);
 

@@ -86,19 +86,21 @@ module fau_sched_chk
     input logic                                         retire,
     input logic         [         LTE_W-1:0]            retire_lte,
 
-    input logic                                disp_take,
-    input logic     [NUM_LTE-1:0][        3:0] lte_state,
-    input logic     [NUM_LTE-1:0][ LINE_W-1:0] lte_line,
-    input fau_loc_t [NUM_LTE-1:0]              lte_loc,
-    input logic     [NUM_LTE-1:0][ENTRY_W-1:0] head_entry,
-    input logic     [        2:0]              snoop_state,
-    input logic     [  LTE_W-1:0]              snoop_target,
-    input logic     [ENTRY_W-1:0]              merge_entry,
-    input logic                                rr_used,
-    input logic     [NUM_LTE-1:0]              lte_queued,
-    input logic                                throttle,
-    input logic                                recheck_take,
-    input logic                                recheck_force
+    input logic                                  disp_take,
+    input logic     [  NUM_LTE-1:0][        3:0] lte_state,
+    input logic     [  NUM_LTE-1:0][ LINE_W-1:0] lte_line,
+    input fau_loc_t [  NUM_LTE-1:0]              lte_loc,
+    input logic     [  NUM_LTE-1:0][ENTRY_W-1:0] head_entry,
+    input logic     [          2:0]              snoop_state,
+    input logic     [    LTE_W-1:0]              snoop_target,
+    input logic     [  ENTRY_W-1:0]              merge_entry,
+    input logic                                  rr_used,
+    input logic     [  NUM_LTE-1:0]              lte_queued,
+    input logic                                  throttle,
+    input logic                                  recheck_take,
+    input logic                                  recheck_force,
+    input logic     [NUM_BANKS-1:0]              store_bank_hold,
+    input logic     [   BANK_W-1:0]              pick_bank
 );
 
   localparam int unsigned RESERVED = NUM_LTE - 1;
@@ -350,11 +352,22 @@ module fau_sched_chk
     end
   end
 
-  // an eligible line issues whenever the alu, a slot and the synchronization
-  // unit allow, except for a forced recheck
+  // an eligible line issues whenever the alu, a slot, the synchronization
+  // unit and the bank of the chosen head allow, except for a forced recheck
   assert property (@(posedge clk) disable iff (!rst_n)
     (eligible != '0) && !throttle && (issue_slots != '0) && !(sched_alu_issue_valid && alu_sched_stall)
-    |-> commit || (recheck_take && recheck_force));
+    && !store_bank_hold[pick_bank] |-> commit || (recheck_take && recheck_force));
+
+  // no op issues to a bank held in its pick cycle
+  logic [NUM_BANKS-1:0] bank_hold_past_q;
+
+  always_ff @(posedge clk) bank_hold_past_q <= store_bank_hold;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit |=> sched_alu_issue_valid && !sched_alu_issue.recheck
+               && !bank_hold_past_q[fau_bank_of(
+      sched_alu_issue.loc, sched_alu_issue.wordpair
+  ).bank]);
   assert property (@(posedge clk) disable iff (!rst_n) other_picks_q <= PICKS_W'(ISSUE_BURST));
   for (genvar e = 0; e < NUM_LTE; e++) begin : g_progress
     assert property (@(posedge clk) disable iff (!rst_n) rr_others_q[e] <= LTE_W'(NUM_LTE - 2));
@@ -477,5 +490,7 @@ bind fau_sched fau_sched_chk #(
     .lte_queued(u_table.queued_q),
     .throttle(sync_sched_throttle),
     .recheck_take(sched_sync_recheck_ready),
-    .recheck_force(u_issue.recheck_force)
+    .recheck_force(u_issue.recheck_force),
+    .store_bank_hold(store_sched_bank_hold),
+    .pick_bank(u_issue.pick_bank.bank)
 );

@@ -17,6 +17,7 @@ module fau_store_chk
     input logic alu_store_rd_valid,
     input fau_bank_addr_t alu_store_rd_addr,
     input logic store_alu_rd_gnt,
+    input logic [NUM_BANKS-1:0] rd_block,
     input logic alu_store_wr_valid,
     input fau_bank_wr_t alu_store_wr,
     input logic [NUM_BANKS-1:0] snp_req,
@@ -61,7 +62,12 @@ module fau_store_chk
     input logic [1:0][LINE_TAG_W-1:0] landing_tag,
     input logic [NUM_PARTIALS-1:0] folding,
     input logic fold_busy,
-    input logic [$clog2(NUM_PARTIALS)-1:0] fold_slot
+    input logic [$clog2(NUM_PARTIALS)-1:0] fold_slot,
+    input fau_loc_t fold_loc,
+    input logic tags_merge_ok,
+    input logic partial_merge_ok,
+    input logic [1:0] landing_pend_seen,
+    input logic [1:0] landing_pend
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -71,6 +77,32 @@ module fau_store_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       folding[slot] |-> fold_busy && fold_slot == slot);
   end
+
+  // a landing slot writes rows only once its way has been read out
+  for (genvar slot = 0; slot < 2; slot++) begin : g_landing_pend
+    a_landing_pend_registered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      landing_busy[slot] && !landing_pend_seen[slot] |-> !landing_pend[slot]);
+  end
+
+  // the tags and the partial sums take the same merge decision
+  a_merge_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n) tags_merge_ok == partial_merge_ok);
+
+  // a location has at most one partial slot
+  for (genvar first = 0; first < NUM_PARTIALS; first++) begin : g_slot_unique
+    for (genvar second = first + 1; second < NUM_PARTIALS; second++) begin : g_other
+      a_one_slot_per_loc :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !(partial_valid[first] && partial_valid[second]
+          && partial_loc[first] == partial_loc[second]));
+    end
+  end
+
+  // the fold's copy of its location stays that of its slot
+  a_fold_loc_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fold_busy |-> partial_valid[fold_slot] && fold_loc == partial_loc[fold_slot]);
 
   logic [NUM_BANKS-1:0] alu_wr_bank;
   logic [NUM_BANKS-1:0] alu_rd_bank;
@@ -201,7 +233,9 @@ module fau_store_chk
     if (alu_store_rd_valid) alu_rd_req[alu_store_rd_addr.bank] = 1'b1;
     user_req = {fold_req, wb_req, fill_req, alu_rd_req, snp_req};
     user_gnt = {fold_gnt, wb_gnt, fill_gnt, alu_rd_bank, snp_gnt};
-    user_above = {snp_req | fill_req | wb_req, snp_req | fill_req, snp_req, snp_req, NUM_BANKS'(0)};
+    user_above = {
+      snp_req | fill_req | wb_req, snp_req | fill_req, snp_req, NUM_BANKS'(0), NUM_BANKS'(0)
+    };
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -228,9 +262,11 @@ module fau_store_chk
   a_rd_gnt_needs_rd :
   assert property (@(posedge clk) disable iff (!rst_n) store_alu_rd_gnt |-> alu_store_rd_valid);
 
-  a_rd_gnt_yields_to_snoop :
+  // the alu read grant depends on no store request of the same cycle
+  a_rd_gnt_from_flops :
   assert property (@(posedge clk) disable iff (!rst_n)
-    store_alu_rd_gnt |-> !snp_req[alu_store_rd_addr.bank]);
+    store_alu_rd_gnt == (alu_store_rd_valid && !alu_wr_bank[alu_store_rd_addr.bank]
+                         && !rd_block[alu_store_rd_addr.bank]));
 
   // landing buffer and outbound path
   a_fill_after_readout :
@@ -289,6 +325,7 @@ bind fau_store fau_store_chk u_fau_store_chk (
     .alu_store_rd_valid            (alu_store_rd_valid),
     .alu_store_rd_addr             (alu_store_rd_addr),
     .store_alu_rd_gnt              (store_alu_rd_gnt),
+    .rd_block                      (u_banks.store_refused_q),
     .alu_store_wr_valid            (alu_store_wr_valid),
     .alu_store_wr                  (alu_store_wr),
     .snp_req                       (snp_req),
@@ -333,5 +370,10 @@ bind fau_store fau_store_chk u_fau_store_chk (
     .landing_tag                   ({u_fill.hdr_q[1].line_tag, u_fill.hdr_q[0].line_tag}),
     .folding                       (u_partial.folding_q),
     .fold_busy                     (u_partial.fold_busy),
-    .fold_slot                     (u_partial.fold_slot_q)
+    .fold_slot                     (u_partial.fold_slot_q),
+    .fold_loc                      (u_partial.fold_loc_q),
+    .tags_merge_ok                 (u_tags.merge_ok),
+    .partial_merge_ok              (u_partial.merge_ok),
+    .landing_pend_seen             (u_fill.pend_q),
+    .landing_pend                  (pend)
 );
