@@ -86,50 +86,74 @@ crossings. A second list gives, for each unit, the worst path of every chain
 of units that enters and leaves it in the same cycle. The parts are measured
 before placement, so the wire allowance is not yet spent.
 
-A crossing fits when its part in the driving unit is within the driver's
-budget and its part in the receiving unit within the receiver's. Measured on
-the full-size netlist at WC (``make synth``), the sixteen connections below
-do not fit. The default budget is 1200 ps on each side, and the bank requests
-and grants have 800 ps in the requester.
+A crossing fits when its part in the driving unit is within the period less
+the output delay of the driving port, and its part in the receiving unit
+within the period less the input delay of the receiving port. That is 1200 ps
+on each side for most ports. A bank request has 800 ps in the requester and
+1600 ps from the arbiter's pin on, because its grant returns to the requester
+in the same cycle. A grant has 1600 ps up to the requester's pin and 800 ps
+in the requester.
 
-========================  =============  ===============  ===========  ==========================================
-Connection                driving part   receiving part   worst slack  Path
-========================  =============  ===============  ===========  ==========================================
-partial sums to outbound  536 ps         1720 ps          +262.7 ps    fold slot through the outbound path and
-                                                                       the bank arbiter to the ALU stall and the
-                                                                       scheduler's next-head update
-outbound to banks         737 ps         1515 ps          +262.7 ps    same path
-banks to ALU              913 ps         1324 ps          +262.7 ps    same path, from the grant
-banks to scheduler        93 ps          2057 ps          +349.8 ps    bank hold through the issue pick into
-                                                                       the next-head update
-ALU to banks              456 ps         1645 ps          +477.9 ps    read request through the grant and the
-                                                                       stall
-fill to banks             974 ps         563 ps           +1085.7 ps   fill header through the tags to the
-                                                                       fill request
-scheduler to ingress      1355 ps        435 ps           +715.9 ps    stall through the issue stage to the
-                                                                       free list of ingress
-scheduler to sync         1572 ps        174 ps           +754.0 ps    stall to the recheck FIFO
-scheduler to tags         1714 ps        1998 ps          +385.3 ps
-agent to fill             1879 ps        352 ps           +407.9 ps
-agent to outbound         1434 ps        448 ps           +617.7 ps
-outbound to tags          1520 ps        610 ps           +617.7 ps
-partial sums to tags      1766 ps        1063 ps          +312.0 ps    tag lookup through the partial sums and
-                                                                       back into the tags
-tags to partial sums      1131 ps        1433 ps          +312.0 ps    same path
-ALU to tags               347 ps         1317 ps          +909.5 ps
-fill to tags              539 ps         1289 ps          +1085.7 ps
-========================  =============  ===============  ===========  ==========================================
+The RTL was changed as below for the connections that did not fit. Three of
+them still miss their budgets and are listed further down.
 
-Each of them needs a register at the boundary or logic moved across it,
-which this release does not have, and a module run that holds one of its
-ends cannot close setup on that port. The longest is the first: 2.23 ns
-before placement across five layout runs, where the budgets leave 2.1 ns
-once four wire allowances are taken off. The other connections fit.
+==============================================  ===========================================================
+Connections                                     Change
+==============================================  ===========================================================
+partial sums to outbound, outbound to banks,    The ALU read ranks above the snoop read and is granted from
+ALU to banks, banks to ALU                      registered state only. The ALU decides its own stall from
+                                                stage W and from a registered copy of the banks that a
+                                                refused store access blocks, which the arbiter sends one
+                                                cycle ahead (``store_alu_rd_block``). No store request
+                                                reaches the ALU stall or the scheduler in the same cycle.
+banks to scheduler                              A held bank cancels the scheduler's pick instead of taking
+                                                lines out of the choice, so the hold only gates the commit.
+scheduler to ingress, scheduler to sync         The stall that frees the request buffer entry and takes a
+                                                recheck now starts at ALU flops (see above).
+partial sums to tags, tags to partial sums      The partial sums answer whether a merge fits for every way
+                                                of the looked-up set, from the set and the add's lane and
+                                                size, and the tags select the answer with their hit way.
+partial sums to outbound                        The fold engine keeps the location of its slot in a flop.
+agent to fill, agent to outbound, fill to       Fill beats, write-back beats and snoop responses pass
+agent, outbound to tags                         two-entry slices in the agent, and every ready between the
+                                                agent and the store comes from a slice's count.
+fill to banks                                   The landing buffer registers the tags' answer on the victim
+                                                read-out before it requests the banks.
+==============================================  ===========================================================
+
+Measured on the full-size netlist at WC (``make synth``), the six
+connections below do not fit.
+
+=====================  ============  ==============  ===========  ==========================================
+Connection             driving part  receiving part  worst slack  Path
+=====================  ============  ==============  ===========  ==========================================
+scheduler to tags      1687 ps       1445 ps         +667.3 ps    lookup from the scheduler's action stage
+                                                                  to the tag RAM address, and a release
+                                                                  through the hit into the way state
+tags to partial sums   1144 ps       1483 ps         +886.6 ps    looked-up set through the partial sums'
+                                                                  answer, the victim choice and the
+                                                                  outbound queue
+ALU to tags            319 ps        1314 ps         +934.4 ps    ALU occupancy through the victim choice
+banks to scheduler     93 ps         1292 ps         +1122.9 ps   bank hold through the cancelled pick into
+                                                                  the next-head update
+sync to scheduler      331 ps        1257 ps         +921.1 ps    recheck through the issue choice into
+                                                                  the next-head update
+scheduler to ingress   1302 ps       435 ps          +801.3 ps    merge result of the tags through the
+                                                                  scheduler to the free list of ingress
+=====================  ============  ==============  ===========  ==========================================
+
+Each of them still needs a register at the boundary or logic moved across
+it, and a module run that holds one of its ends cannot close setup on that
+port. The bank hold and the recheck now miss by less than 100 ps, both
+through the commit of the issue stage. The longest chain
+across units runs from the tags' lookup stage through the partial sums and
+the victim choice into the outbound queue, with 886.6 ps of slack. The worst
+setup slack of the block is +282.0 ps, inside the scheduler.
 
 Layout runs
 -----------
 
-The full-size block synthesizes to about 434,000 cells and the reduced-size
+The full-size block synthesizes to about 437,000 cells and the reduced-size
 block to about 173,000, both far beyond what the flow routes in an hour on the
 project's machines. ``make pnr`` therefore lays out the reduced-size build one
 module at a time, and the store one submodule at a time, because its line-wide
