@@ -94,8 +94,8 @@ on each side for most ports. A bank request has 800 ps in the requester and
 in the same cycle. A grant has 1600 ps up to the requester's pin and 800 ps
 in the requester.
 
-The RTL was changed as below for the connections that did not fit. Three of
-them still miss their budgets and are listed further down.
+The RTL was changed as below for the connections that did not fit. Six
+connections still miss their budgets and are listed further down.
 
 ==============================================  ===========================================================
 Connections                                     Change

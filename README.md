@@ -208,18 +208,20 @@ because neither is scaled by `FAU_REDUCED`.
 No known issue corrupts data, hangs the block or leaves out a feature of the
 requirements.
 
-- Sixteen connections between units do not fit their budgets in `make synth`
-  (listed with their parts in `doc/physical.rst`, Paths between units). The
-  longest runs from the store's fold slot register through the outbound
-  path, the bank arbiter and the ALU's stall into the scheduler's issue pick
-  and next-head update: 2.23 ns before placement across five layout runs,
-  where the budgets leave 2.1 ns after four wire allowances. Inside the
-  scheduler, the path from the bank hold to the next-head update takes
-  2,057 ps of a 1,200 ps budget. Several store submodules also answer each
-  other's lookups in the same cycle (tags, partial sums and outbound path).
-  Each of these needs a register at the boundary or logic moved across it,
-  which this release does not have, so the module runs that hold such a port
-  cannot close setup on it under the current budgets.
+- Six connections between units do not fit their budgets in `make synth`
+  (listed with their parts in `doc/physical.rst`, Paths between units):
+  scheduler to tags, tags to partial sums, ALU to tags, banks to scheduler,
+  sync to scheduler and scheduler to ingress. Ten of the sixteen that missed
+  before were fixed in the RTL (the ALU's own stall from a registered copy of
+  the blocked banks, the cancelled issue pick, the per-way merge answer of the
+  partial sums, the agent's two-entry slices and the landing buffer's
+  registered read-out answer). The worst remaining part is the scheduler's
+  lookup into the tags, 1,687 ps in the scheduler and 1,445 ps in the tags
+  against 1,200 ps on each side. The bank hold and the recheck miss the
+  scheduler's budget by 92 ps and 57 ps, both through the commit of its
+  issue stage. Each still needs a register at the boundary or logic moved
+  across it, so the module runs that hold such a port cannot close setup on
+  it under the current budgets.
 - `make pnr` is not clean on every module. Of its twelve runs, only
   `fau_ingress` has been laid out to the end under the current constraints,
   and it is clean. These runs were made:
