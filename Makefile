@@ -177,7 +177,7 @@ model:
 
 # home rows that survive their test and have neither a catching test nor a proof yet; they are
 # listed as known issues and left out of the run
-HOME_MUTANTS_OPEN := M06 M08 M12 M14 M16 M20 M24 M26 M31
+HOME_MUTANTS_OPEN := M08 M12 M14 M16
 HOME_MUTANTS_RUN   = $(filter-out $(HOME_MUTANTS_OPEN),$(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ {print $$1}' \
                        dv/mutants/home_mutants.tsv))
 
@@ -192,6 +192,7 @@ mutants: mutant-equiv
 
 mutant-equiv:
 	dv/mutants/equiv.sh $(BUILD)/mutants/equiv
+	MUTANT_TABLE=$(CURDIR)/dv/mutants/home_mutants.tsv dv/mutants/equiv.sh $(BUILD)/mutants-home/equiv
 
 FORMAL_JOBS    ?= 4
 FORMAL_TIMEOUT ?= 300
@@ -220,8 +221,26 @@ $(COV)/unit/%/Vunit: $(RTL_FILES) $(CHK_FILES) $(wildcard dv/unit/*/*) dv/covera
 	  -o Vunit -f dv/unit/$*/$*.f > $(COV)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(COV)/unit/$*/build.log; exit 1; }
 
-coverage: $(COV)/tb/Vfau_tb $(foreach u,$(UNITS),$(COV)/unit/$(u)/Vunit)
-	dv/coverage.sh $(COV) $(UNITS)
+# the 64 inlined line table transactions put about 16,000 coverage points into one setup
+# function, which gcc had not compiled after 20 minutes at -O1, so the home node's builds split it
+HOME_COV_VFLAGS := $(COV_VFLAGS) --output-split-cfuncs 1000
+
+# the home node's cover points are bound from dv/home into its top-level build
+$(COV)/home/tb/Vfau_home_tb: $(HOME_RTL_FILES) $(HOME_CHK_FILES) $(HOME_TB_FILES) dv/coverage.vlt
+	mkdir -p $(COV)/home/tb
+	$(VERILATOR) --binary $(HOME_COV_VFLAGS) --top-module fau_home_tb --Mdir $(COV)/home/tb -o Vfau_home_tb \
+	  $(HOME_RTL_FILES) -f dv/home/tb.f $(HOME_CHK_FILES) dv/home/fau_home_cover.sv \
+	  > $(COV)/home/tb/build.log 2>&1 || { tail -40 $(COV)/home/tb/build.log; exit 1; }
+
+$(COV)/home/unit/%/Vunit: $(HOME_RTL_FILES) $(HOME_CHK_FILES) $(wildcard dv/unit/home_*/*) dv/coverage.vlt
+	mkdir -p $(COV)/home/unit/$*
+	$(VERILATOR) --binary $(HOME_COV_VFLAGS) --top-module $(HOME_UNIT_TOP_$*) -Idv/unit/home_$* --Mdir $(COV)/home/unit/$* \
+	  -o Vunit -f dv/unit/home_$*/home_$*.f > $(COV)/home/unit/$*/build.log 2>&1 \
+	  || { tail -40 $(COV)/home/unit/$*/build.log; exit 1; }
+
+coverage: $(COV)/tb/Vfau_tb $(foreach u,$(UNITS),$(COV)/unit/$(u)/Vunit) $(COV)/home/tb/Vfau_home_tb \
+          $(foreach u,$(HOME_UNITS),$(COV)/home/unit/$(u)/Vunit)
+	dv/coverage.sh $(COV) $(UNITS) -- $(HOME_UNITS)
 
 FLOW_MAKE = TMPDIR=/tmp $(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=. NUM_CORES=$(SYNTH_CORES) \

@@ -814,3 +814,245 @@ line that reached the home and checks every fill against it.
 Failing cases that are kept as known issues are in
 ``dv/tests/cases/home_known.list`` and ``dv/tests/cases/home_fau_known.list``.
 ``make test`` runs them and reports their results without counting them.
+
+Home node coverage
+------------------
+
+``make coverage`` measures the home node apart from the FAU. It builds the
+home node's top-level testbench (``fau_home_tb``) and the snoop filter unit
+testbench (``dv/unit/home_sf``) again in ``build/cov/home`` with the options of
+the FAU's coverage builds, runs every line of ``home.list`` and
+``home_sf.list`` with each run writing its own coverage file, and merges these
+files on their own. Only ``rtl/fau_home_*.sv`` is counted for the home node.
+The wrappers that both blocks use (``fau_ram_1p``, ``fau_ram_1r1w``,
+``fau_fifo``, ``fau_rr_arb``, ``fau_reset_sync``) are counted with the FAU,
+from the FAU's runs only.
+
+Before the final merge the instance path and the parameter values are
+removed from every point. A statement of ``fau_home_table_txn.sv`` is
+therefore covered when any of the 64 line table transactions reached it,
+although each has its own entry number (``INDEX``) and pool, and a statement
+of ``fau_home_table_pick.sv`` when any of the seven command picks did.
+Counted per entry number, ``fau_home_table_txn.sv`` would have 79.8% of its
+lines and 77.1% of its branches covered in the run below, because most entries never see the
+rarer cases and the write-back and eviction entries never run a request.
+
+The home node's builds add ``--output-split-cfuncs 1000``. Without it the
+64 inlined transactions put about 16,000 coverage points into one setup
+function, which gcc had not compiled after 20 minutes at ``-O1``.
+
+The target fails as the FAU's does, with each block judged on its own figures:
+a missing tool, a failed run, a run without its coverage file, a figure that
+cannot be read, or an overall line or branch figure of either block under
+90%. Annotated sources of the home node are written to
+``build/cov/report/home/annotated``.
+
+The testbench with the FAU plugged in (``fau_home_fau_tb``) and the known-issue
+lists are not run for coverage. The plugged build compiles both blocks with
+coverage and is the largest build of the project, so it was left out to keep
+the CI run short.
+
+Results
+~~~~~~~
+
+The figures below were measured over 79 runs of ``home.list`` and 11 of
+``home_sf.list``, all passed. ``reset_queued_victim``, which was added to
+``home.list`` later, was not part of that run. ``fau_home_pkg.sv``,
+``fau_home_top.sv`` and ``fau_home_sf_bank.sv`` have no coverage points.
+
+==========================  ========  =========  =========  =========
+File                        Lines     Covered    Branches   Covered
+==========================  ========  =========  =========  =========
+``fau_home_data.sv``        100.0%    26/26      100.0%     66/66
+``fau_home_data_fill.sv``   100.0%    25/25      100.0%     54/54
+``fau_home_ingress.sv``     100.0%    18/18      100.0%     36/36
+``fau_home_mem.sv``         100.0%    23/23      100.0%     32/32
+``fau_home_ready_ctrl.sv``  100.0%    4/4        100.0%     4/4
+``fau_home_regs.sv``        100.0%    36/36      100.0%     30/30
+``fau_home_sf.sv``          100.0%    34/34      100.0%     44/44
+``fau_home_sf_claims.sv``   100.0%    4/4        100.0%     10/10
+``fau_home_sf_plru.sv``     100.0%    2/2        100.0%     4/4
+``fau_home_sf_sweep.sv``    100.0%    10/10      100.0%     20/20
+``fau_home_sf_wait.sv``     100.0%    11/11      100.0%     30/30
+``fau_home_snoop.sv``       94.3%     33/35      95.3%      61/64
+``fau_home_table.sv``       94.7%     36/38      98.0%      98/100
+``fau_home_table_cam.sv``   100.0%    5/5        100.0%     2/2
+``fau_home_table_pick.sv``  100.0%    7/7        100.0%     10/10
+``fau_home_table_txn.sv``   98.0%     49/50      95.3%      164/172
+overall                     98.5%     323/328    98.1%      665/678
+==========================  ========  =========  =========  =========
+
+No point is excluded. The points that no test reaches are listed below.
+
+=========================  ==========  ==================================================
+File                       Line        Point not reached
+=========================  ==========  ==================================================
+``fau_home_snoop.sv``      429 to 441  the spare error slot, used when a response that
+                                       interrupts an open hit is itself in error, so that
+                                       two snoop errors are found in one cycle
+``fau_home_table.sv``      118 to 121  ``pool_mask``, a constant function that is only
+                                       evaluated at elaboration
+``fau_home_table.sv``      656, 657    a queue handed to a general entry in the cycle a
+                                       request is appended to it, or before its head was
+                                       loaded
+``fau_home_table_txn.sv``  452, 456    an update that waits for the snoop filter to take
+                                       it after its grant
+``fau_home_table_txn.sv``  454         a write-back of a line without a snoop filter
+                                       entry, which ends without an update
+``fau_home_table_txn.sv``  458         the default arm of the state case, whose 13
+                                       states are the only values assigned
+``fau_home_table_txn.sv``  493         an eviction whose every holder was reset before it
+                                       started
+``fau_home_table_txn.sv``  617 to 619  an owner reset before its snoop is sent
+``fau_home_table_txn.sv``  626         a memory read dropped because the requester was
+                                       reset before the read was picked
+=========================  ==========  ==================================================
+
+Test plan cover points
+~~~~~~~~~~~~~~~~~~~~~~
+
+The cover points of the home node's test plan are cover properties in
+``dv/home/fau_home_cover.sv``. Its modules are bound into each line table
+transaction (``fau_home_cover``), the line table, ingress, the data path, the
+snoop filter and the register file, and only observe their signals. They are
+built into the home node's top-level testbench for coverage only, not into
+the unit testbench or the builds of ``make test``.
+``dv/home_cover_points.txt`` lists the planned points and
+``dv/home_cover_exclude.txt`` the excluded ones, which the FAU's rules govern:
+a planned point missing from the data, a point neither excluded nor reached,
+and an excluded point that was reached each fail the target. None is
+excluded.
+
+The tests that reached each point in the run of the figures above are
+listed below.
+
+====================================  ==========================  ========================================  ========================================
+Point                                 Module                      Reached when                              Reached by
+====================================  ==========================  ========================================  ========================================
+``grant_not_held_shared``             ``fau_home_cover``          ReadShared finds the line held by no      grant_not_held_shared, grant_shared_own,
+                                                                  agent                                     grant_shared_own_outsider and 32 more
+``grant_not_held_own``                ``fau_home_cover``          ReadOwn finds the line held by no agent   grant_not_held_own, grant_owned_own_hit,
+                                                                                                            grant_owned_own_miss and 52 more
+``grant_shared_shared``               ``fau_home_cover``          ReadShared finds sharers                  grant_shared_own,
+                                                                                                            grant_shared_own_outsider,
+                                                                                                            grant_shared_shared and 11 more
+``grant_shared_own_sharer``           ``fau_home_cover``          ReadOwn from one of the sharers           grant_shared_own, perf_random_grants,
+                                                                                                            rand_4_agents and 7 more
+``grant_shared_own_outsider``         ``fau_home_cover``          ReadOwn from an agent that is not a       grant_shared_own_outsider,
+                                                                  sharer                                    grant_owned_shared_hit_drop,
+                                                                                                            grant_owned_shared_hit_keep and 15 more
+``grant_owned_own_hit``               ``fau_home_cover``          ReadOwn, another owner answers hit        grant_owned_own_hit,
+                                                                                                            clean_wb_after_forward, err_snp_agent
+                                                                                                            and 21 more
+``grant_owned_own_miss``              ``fau_home_cover``          ReadOwn, another owner answers miss       grant_owned_own_miss,
+                                                                                                            owner_rerequest_behind,
+                                                                                                            perf_random_grants and 11 more
+``grant_owned_shared_hit_keep``       ``fau_home_cover``          ReadShared, the owner answers hit and     grant_owned_shared_hit_keep,
+                                                                  keeps a copy                              perf_random_grants, rand_4_agents and 7
+                                                                                                            more
+``grant_owned_shared_hit_drop``       ``fau_home_cover``          ReadShared, the owner answers hit and     grant_owned_shared_hit_drop,
+                                                                  keeps none                                line_zero_after_reset,
+                                                                                                            perf_random_grants and 11 more
+``grant_owned_shared_miss``           ``fau_home_cover``          ReadShared, the owner answers miss        grant_owned_shared_miss,
+                                                                                                            perf_random_grants, rand_4_agents and 8
+                                                                                                            more
+``grant_owned_requester_own``         ``fau_home_cover``          ReadOwn from the recorded owner           grant_owned_requester_own,
+                                                                                                            owner_rerequest_before_wb, rand_4_agents
+                                                                                                            and 5 more
+``grant_owned_requester_shared``      ``fau_home_cover``          ReadShared from the recorded owner        grant_owned_requester_shared,
+                                                                                                            rand_4_agents, rand_few_lines and 2 more
+``evict_owned_hit``                   ``fau_home_cover``          eviction of an owned line answered hit    sf_evict_owned, evict_pool_empty,
+                                                                                                            perf_random_grants and 6 more
+``evict_owned_miss``                  ``fau_home_cover``          eviction of an owned line answered miss   evict_owned_crossing_wb, rand_one_set
+``evict_shared``                      ``fau_home_cover``          eviction of a shared line answered        sf_evict_shared, perf_random_grants,
+                                                                                                            rand_one_set
+``wb_crossing_evict_snoop``           ``fau_home_cover``          a write-back joins an eviction            evict_owned_crossing_wb, rand_one_set
+``wb_crossing_request_snoop``         ``fau_home_cover``          a write-back joins another agent's        reset_requester_owner_wb,
+                                                                  request                                   wb_then_reread, grant_owned_own_miss and
+                                                                                                            12 more
+``wb_overtakes_compack``              ``fau_home_cover``          a write-back is kept for its writer's     wb_overtakes_compack,
+                                                                  CompAck                                   reset_wb_before_compack,
+                                                                                                            perf_random_grants and 9 more
+``owner_rerequest_before_wb``         ``fau_home_cover``          a write-back joins its own writer's       owner_rerequest_before_wb,
+                                                                  request                                   grant_owned_requester_own,
+                                                                                                            grant_owned_requester_shared and 6 more
+``wb_pool_owner_clears``              ``fau_home_cover``          a write-back pool entry finds the writer  err_wb_owner, general_pool_full_wb,
+                                                                  as owner                                  owner_rerequest_before_wb and 53 more
+``wb_pool_not_owner``                 ``fau_home_cover``          a write-back pool entry finds another     err_wb_owner
+                                                                  holder
+``general_pool_full``                 ``fau_home_table_cover``    every general line table entry active     general_pool_full_wb,
+                                                                                                            perf_random_grants, rand_64_agents and 2
+                                                                                                            more
+``wb_pool_full``                      ``fau_home_table_cover``    a write-back waits with every write-back  wb_pool_full
+                                                                  pool entry active
+``evict_pool_full``                   ``fau_home_table_cover``    a victim waits with every eviction pool   evict_pool_empty
+                                                                  entry active
+``queue_handed_to_general``           ``fau_home_table_cover``    a reserved entry hands its queue to a     perf_random_grants, rand_4_agents,
+                                                                  general entry                             rand_64_agents and 8 more
+``request_buffer_full``               ``fau_home_ingress_cover``  a request waits with all 128 request      request_buffer_full
+                                                                  buffer entries in use
+``write_buffer_full``                 ``fau_home_data_cover``     a write-back waits with all 16 write      write_buffer_full,
+                                                                  buffer lines in use                       rand_mem_backpressure, reset_half_wb
+``set_every_way_busy``                ``fau_home_cover``          a lookup finds no way it may take in its  sf_set_all_busy, rand_one_set,
+                                                                  set                                       sf_waiters_other_sets
+``victim_line_active``                ``fau_home_cover``          a victim line is found active and its     perf_random_grants, rand_one_set
+                                                                  way given back
+``error_opcode``                      ``fau_home_regs_cover``     an OPCODE error is reported               err_opcode
+``error_not_ready``                   ``fau_home_regs_cover``     the same with NOT_READY                   err_not_ready
+``error_ack``                         ``fau_home_regs_cover``     the same with ACK                         err_ack, err_log_overflow,
+                                                                                                            err_log_same_cycle and 1 more
+``error_wb_owner``                    ``fau_home_regs_cover``     the same with WB_OWNER                    err_wb_owner
+``error_wb_beat``                     ``fau_home_regs_cover``     the same with WB_BEAT                     err_wb_beat
+``error_snp_id``                      ``fau_home_regs_cover``     the same with SNP_ID                      err_snp_id, err_log_same_cycle
+``error_snp_agent``                   ``fau_home_regs_cover``     the same with SNP_AGENT                   err_snp_agent
+``error_snp_beat``                    ``fau_home_regs_cover``     the same with SNP_BEAT                    err_snp_beat
+``error_log_overflow``                ``fau_home_regs_cover``     an error finds the log full               err_log_overflow, err_lost_saturates
+``reset_queued_request``              ``fau_home_cover``          a queued request of a reset agent starts  reset_queued_request,
+                                                                  and completes without a fill              reset_queued_rerequest,
+                                                                                                            reset_agent_mid_traffic
+``reset_requester_before_fill``       ``fau_home_cover``          the requester resets before its fill is   reset_requester_owner_wb,
+                                                                  sent                                      reset_agent_mid_traffic
+``reset_requester_fill_in_flight``    ``fau_home_cover``          the requester resets while its fill is    reset_requester_fill_pending,
+                                                                  sent                                      reset_agent_mid_traffic
+``reset_requester_before_compack``    ``fau_home_cover``          the requester resets between its fill     reset_wb_before_compack,
+                                                                  and its CompAck                           reset_agent_mid_traffic
+``reset_requester_wb_kept``           ``fau_home_cover``          the requester resets with a write-back    reset_wb_before_compack
+                                                                  kept for its CompAck
+``reset_owner_before_snoop``          ``fau_home_cover``          the recorded owner resets before its      not reached
+                                                                  snoop is sent
+``reset_owner_snoop_lost``            ``fau_home_cover``          a snooped agent resets before it          reset_owner_snoop_pending,
+                                                                  answered                                  reset_owner_at_lookup,
+                                                                                                            reset_agent_mid_traffic
+``reset_owner_before_wb``             ``fau_home_cover``          the owner resets after a miss, before     reset_owner_wb_pending
+                                                                  its write-back
+``reset_half_wb_dropped``             ``fau_home_ingress_cover``  beat 0 of a write-back is held in         reset_half_wb
+                                                                  ingress when its agent resets
+``reset_fill_withdrawn``              ``fau_home_data_cover``     a fill is dropped because its agent       reset_requester_fill_pending,
+                                                                  reset                                     reset_agent_mid_traffic
+``reset_sweep_started``               ``fau_home_sf_cover``       a sweep starts                            reset_agent_mid_traffic,
+                                                                                                            reset_first_cycle, reset_half_wb and 10
+                                                                                                            more
+``request_waits_for_sweep``           ``fau_home_ingress_cover``  a request waits for the sweep of its      reset_agent_mid_traffic,
+                                                                  agent                                     reset_first_cycle, reset_owner_at_lookup
+``request_as_agent_ready_rises``      ``fau_home_ingress_cover``  a request in the cycle its agent's ready  reset_agent_mid_traffic,
+                                                                  rises or the next                         reset_first_cycle
+``home_reset_mid_traffic``            ``fau_home_table_cover``    ``rst_n`` asserted with line table        reset_home_mid_traffic
+                                                                  entries active
+``request_as_home_ready_rises``       ``fau_home_ingress_cover``  a request accepted in the cycle           line_zero_after_reset, reset_first_cycle
+                                                                  ``home_ready`` rises
+====================================  ==========================  ========================================  ========================================
+
+``reset_owner_before_snoop`` was not reached, so the target fails on it. As
+the RTL reads, the owner's ready must fall between the transaction's decision
+and the grant of its snoop job, which are one cycle apart unless another
+entry's snoop job is picked first. ``reset_owner_at_lookup`` resets the owner at twelve
+delays after a request and did not hit it.
+
+Run times were measured on a machine shared with other work. A run of
+``make coverage`` whose only out-of-date build was the home node's top-level
+testbench took 22 minutes (1,323 s): about 8 minutes for that build and 14
+for the runs of both blocks. The FAU's four coverage builds took 15.5 minutes
+together before it, and the two home node builds 11 minutes (663 s) when both
+were out of date. A run from an empty build folder therefore takes about 45
+minutes on this machine, of which the home node adds about 11 minutes of
+builds and 3 to 7 minutes of runs.

@@ -1,44 +1,69 @@
 #!/usr/bin/env bash
-# usage: coverage.sh <coverage build folder> <unit>...
+# usage: coverage.sh <coverage build folder> <unit>... [-- <home unit>...]
 set -uo pipefail
 shopt -s nullglob
 
 build=${1:?coverage build folder}
 shift
+units=()
+while [[ $# -gt 0 && $1 != -- ]]; do
+  units+=("$1")
+  shift
+done
+[[ $# -gt 0 ]] && shift
+home_units=("$@")
 minimum=90
 command -v verilator_coverage > /dev/null || { echo "verilator_coverage not found" >&2; exit 1; }
 
 # run every list
 status=0
 lists=(dv/tests/cases/top.list)
-rm -rf "$build/tb/logs" "$build"/unit/*/logs "$build/report"
-for unit in "$@"; do
+home_lists=(dv/tests/cases/home.list)
+rm -rf "$build/tb/logs" "$build"/unit/*/logs "$build/home/tb/logs" "$build"/home/unit/*/logs "$build/report"
+for unit in "${units[@]}"; do
   lists+=("dv/tests/cases/$unit.list")
   COVERAGE=1 dv/run_tests.sh "$build/unit/$unit/Vunit" "dv/tests/cases/$unit.list" \
     "$build/unit/$unit/logs" || status=1
 done
 COVERAGE=1 dv/run_tests.sh "$build/tb/Vfau_tb" dv/tests/cases/top.list "$build/tb/logs" || status=1
+for unit in "${home_units[@]}"; do
+  home_lists+=("dv/tests/cases/home_$unit.list")
+  COVERAGE=1 dv/run_tests.sh "$build/home/unit/$unit/Vunit" "dv/tests/cases/home_$unit.list" \
+    "$build/home/unit/$unit/logs" || status=1
+done
+COVERAGE=1 dv/run_tests.sh "$build/home/tb/Vfau_home_tb" dv/tests/cases/home.list "$build/home/tb/logs" \
+  || status=1
 
-runs=$(cat "${lists[@]}" | grep -cvE '^[[:space:]]*(#|$)')
+count_runs() { cat "$@" | grep -cvE '^[[:space:]]*(#|$)'; }
+runs=$(count_runs "${lists[@]}")
 files=("$build"/tb/logs/*.dat "$build"/unit/*/logs/*.dat)
-if [[ ${#files[@]} -ne $runs ]]; then
-  echo "ERROR: ${#files[@]} coverage files for $runs runs" >&2
+home_runs=$(count_runs "${home_lists[@]}")
+home_files=("$build"/home/tb/logs/*.dat "$build"/home/unit/*/logs/*.dat)
+if [[ ${#files[@]} -ne $runs || ${#home_files[@]} -ne $home_runs ]]; then
+  echo "ERROR: ${#files[@]} coverage files for $runs runs of the FAU," \
+    "${#home_files[@]} for $home_runs runs of the home node" >&2
   exit 1
 fi
 
-# merge
-mkdir -p "$build/report"
-verilator_coverage --write "$build/report/runs.dat" "${files[@]}" || exit 1
-
 # The instance path is dropped, so a point counts once whether a unit testbench or the
-# top level reached it. Only rtl/*.sv is kept.
-LC_ALL=C sed -e "s/\x01h\x02[^']*//" "$build/report/runs.dat" \
-  | LC_ALL=C grep -E "^C '.f.rtl/[a-z0-9_]+\.sv.|^#" > "$build/report/rtl_raw.dat"
-verilator_coverage --write "$build/report/rtl.dat" "$build/report/rtl_raw.dat" || exit 1
-verilator_coverage --annotate "$build/report/annotated" --annotate-min 1 \
-  "$build/report/rtl.dat" > /dev/null || exit 1
+# top level reached it. Only the block's own files of rtl/ are kept. For the home node the
+# parameter values are dropped from the module name too, because the 64 line table
+# transactions differ only in their entry number.
+merge() {
+  local report=$1 pattern=$2 fold=$3
+  shift 3
+  mkdir -p "$report"
+  verilator_coverage --write "$report/runs.dat" "$@" || return 1
+  LC_ALL=C sed -e "s/\x01h\x02[^']*//" \
+    ${fold:+-e "s/\(\x01page\x02v_[a-z]*\/[a-z0-9_]*\)__[^\x01']*/\1/"} "$report/runs.dat" \
+    | LC_ALL=C grep -E "^C '.f.rtl/$pattern\.sv.|^#" > "$report/rtl_raw.dat"
+  verilator_coverage --write "$report/rtl.dat" "$report/rtl_raw.dat" || return 1
+  verilator_coverage --annotate "$report/annotated" --annotate-min 1 "$report/rtl.dat" > /dev/null
+}
 
-# per file and overall
+merge "$build/report" '[a-z0-9_]+' '' "${files[@]}" || exit 1
+merge "$build/report/home" 'fau_home_[a-z0-9_]+' fold "${home_files[@]}" || exit 1
+
 summary() {
   verilator_coverage "$1" | awk -v name="$2" '
     ($1 == "line" || $1 == "branch") && match($0, /\( *[0-9]+\/ *[0-9]+\)/) {
@@ -56,97 +81,121 @@ summary() {
     }'
 }
 
-printf '%-22s %20s %20s\n' file lines branches
-for source in rtl/*.sv; do
-  name=$(basename "$source")
-  LC_ALL=C grep -E "^C '.f.rtl/$name.|^#" "$build/report/rtl.dat" > "$build/report/file.dat"
-  [[ $(wc -l < "$build/report/file.dat") -gt 1 ]] || continue
-  summary "$build/report/file.dat" "$name" || { echo "ERROR: no figure for $name" >&2; exit 1; }
-done
-total=$(summary "$build/report/rtl.dat" overall) || { echo "ERROR: no overall figure" >&2; exit 1; }
-echo "$total"
+# per file and overall, both figures against the target
+figures() {
+  local report=$1 title=$2 total name
+  shift 2
+  echo
+  printf '%-22s %20s %20s\n' "$title" lines branches
+  for source in "$@"; do
+    name=$(basename "$source")
+    LC_ALL=C grep -E "^C '.f.rtl/$name.|^#" "$report/rtl.dat" > "$report/file.dat"
+    [[ $(wc -l < "$report/file.dat") -gt 1 ]] || continue
+    summary "$report/file.dat" "$name" || { echo "ERROR: no figure for $name" >&2; return 2; }
+  done
+  total=$(summary "$report/rtl.dat" overall) || { echo "ERROR: no overall figure" >&2; return 2; }
+  echo "$total"
 
-# both figures against the target
-read -r _ _ line _ branch <<< "$total"
-if ! [[ $line =~ ^[0-9]+/[1-9][0-9]*$ && $branch =~ ^[0-9]+/[1-9][0-9]*$ ]]; then
-  echo "ERROR: cannot read the overall figure" >&2
-  exit 1
-fi
-if (( ${line%/*} * 100 < minimum * ${line#*/} || ${branch%/*} * 100 < minimum * ${branch#*/} )); then
-  echo "ERROR: line or branch coverage under ${minimum}%" >&2
-  status=1
-fi
+  read -r _ _ line _ branch <<< "$total"
+  if ! [[ $line =~ ^[0-9]+/[1-9][0-9]*$ && $branch =~ ^[0-9]+/[1-9][0-9]*$ ]]; then
+    echo "ERROR: cannot read the overall figure" >&2
+    return 2
+  fi
+  if (( ${line%/*} * 100 < minimum * ${line#*/} || ${branch%/*} * 100 < minimum * ${branch#*/} )); then
+    echo "ERROR: $title line or branch coverage under ${minimum}%" >&2
+    return 1
+  fi
+}
+
+fau_sources=()
+for source in rtl/*.sv; do
+  [[ $source == rtl/fau_home_* ]] || fau_sources+=("$source")
+done
+figures "$build/report" FAU "${fau_sources[@]}"
+case $? in 0) ;; 1) status=1 ;; *) exit 1 ;; esac
+figures "$build/report/home" "home node" rtl/fau_home_*.sv
+case $? in 0) ;; 1) status=1 ;; *) exit 1 ;; esac
 
 # Cover points are named by checker module and label, covergroup bins by their own path.
 # Counts add up over instances and runs.
-LC_ALL=C awk -F"'" '
-  /^C / {
-    delete key
-    fields = split($2, field, "\001")
-    for (i = 2; i <= fields; i++) {
-      split(field[i], pair, "\002")
-      key[pair[1]] = pair[2]
+cover_counts() {
+  LC_ALL=C awk -F"'" '
+    /^C / {
+      delete key
+      fields = split($2, field, "\001")
+      for (i = 2; i <= fields; i++) {
+        split(field[i], pair, "\002")
+        key[pair[1]] = pair[2]
+      }
+      if (key["t"] == "user") name = substr(key["page"], length("v_user/") + 1) "." key["o"]
+      else if (key["t"] == "covergroup") name = key["h"]
+      else next
+      count[name] += $3
     }
-    if (key["t"] == "user") name = substr(key["page"], length("v_user/") + 1) "." key["o"]
-    else if (key["t"] == "covergroup") name = key["h"]
-    else next
-    count[name] += $3
-  }
-  END { for (name in count) print name, count[name] }' "$build/report/runs.dat" \
-  | sort > "$build/report/cover_counts.txt"
+    END { for (name in count) print name, count[name] }' "$1" | sort
+}
 
 # every planned point must be in the data and hit, unless excluded with a reason
-for list in dv/cover_points.txt dv/cover_exclude.txt; do
-  [[ -r $list ]] || { echo "ERROR: $list not found" >&2; exit 1; }
-done
-echo
-awk -v plan=dv/cover_points.txt -v exclusions=dv/cover_exclude.txt '
-  function listed(line) { return line !~ /^[[:space:]]*(#|$)/ }
-  BEGIN {
-    while ((getline line < plan) > 0) {
-      if (!listed(line)) continue
-      split(line, word, " ")
-      order[++points] = word[1]
-      planned[word[1]] = 1
-    }
-    while ((getline line < exclusions) > 0) {
-      if (!listed(line)) continue
-      split(line, word, " ")
-      reason = line
-      sub(/^[^[:space:]]+[[:space:]]+/, "", reason)
-      if (reason == line || reason == "") { printf "ERROR: exclusion of %s has no reason\n", word[1] > "/dev/stderr"; bad++ }
-      if (!(word[1] in planned)) { printf "ERROR: excluded point %s is not planned\n", word[1] > "/dev/stderr"; bad++ }
-      excluded[word[1]] = reason
-    }
-    if (points == 0) { print "ERROR: no planned cover points" > "/dev/stderr"; bad++ }
-  }
-  { count[$1] = $2 }
-  END {
-    printf "%-58s %10s\n", "cover point", "hits"
-    for (i = 1; i <= points; i++) {
-      name = order[i]
-      note = ""
-      if (!(name in count)) {
-        note = "MISSING from the coverage data"
-        bad++
-      } else if (name in excluded) {
-        note = "excluded: " excluded[name]
-        if (count[name]) { note = "HIT although " note; bad++ }
-      } else if (!count[name]) {
-        note = "MISSED"
-        bad++
+check_points() {
+  local plan=$1 exclusions=$2 counts=$3
+  for list in "$plan" "$exclusions"; do
+    [[ -r $list ]] || { echo "ERROR: $list not found" >&2; return 1; }
+  done
+  echo
+  awk -v plan="$plan" -v exclusions="$exclusions" '
+    function listed(line) { return line !~ /^[[:space:]]*(#|$)/ }
+    BEGIN {
+      while ((getline line < plan) > 0) {
+        if (!listed(line)) continue
+        split(line, word, " ")
+        order[++points] = word[1]
+        planned[word[1]] = 1
       }
-      printf "%-58s %10s  %s\n", name, (name in count) ? count[name] : "-", note
+      while ((getline line < exclusions) > 0) {
+        if (!listed(line)) continue
+        split(line, word, " ")
+        reason = line
+        sub(/^[^[:space:]]+[[:space:]]+/, "", reason)
+        if (reason == line || reason == "") { printf "ERROR: exclusion of %s has no reason\n", word[1] > "/dev/stderr"; bad++ }
+        if (!(word[1] in planned)) { printf "ERROR: excluded point %s is not planned\n", word[1] > "/dev/stderr"; bad++ }
+        excluded[word[1]] = reason
+      }
+      if (points == 0) { print "ERROR: no planned cover points" > "/dev/stderr"; bad++ }
     }
-    for (name in count) {
-      if (name in planned) continue
-      printf "%-58s %10d  not planned%s\n", name, count[name], count[name] ? "" : ", MISSED"
-      if (!count[name]) bad++
-    }
-    if (bad) {
-      fflush()
-      printf "ERROR: %d cover point problems\n", bad > "/dev/stderr"
-      exit 1
-    }
-  }' "$build/report/cover_counts.txt" || status=1
+    { count[$1] = $2 }
+    END {
+      printf "%-58s %10s\n", "cover point", "hits"
+      for (i = 1; i <= points; i++) {
+        name = order[i]
+        note = ""
+        if (!(name in count)) {
+          note = "MISSING from the coverage data"
+          bad++
+        } else if (name in excluded) {
+          note = "excluded: " excluded[name]
+          if (count[name]) { note = "HIT although " note; bad++ }
+        } else if (!count[name]) {
+          note = "MISSED"
+          bad++
+        }
+        printf "%-58s %10s  %s\n", name, (name in count) ? count[name] : "-", note
+      }
+      for (name in count) {
+        if (name in planned) continue
+        printf "%-58s %10d  not planned%s\n", name, count[name], count[name] ? "" : ", MISSED"
+        if (!count[name]) bad++
+      }
+      if (bad) {
+        fflush()
+        printf "ERROR: %d cover point problems\n", bad > "/dev/stderr"
+        exit 1
+      }
+    }' "$counts"
+}
+
+cover_counts "$build/report/runs.dat" > "$build/report/cover_counts.txt"
+cover_counts "$build/report/home/runs.dat" > "$build/report/home/cover_counts.txt"
+check_points dv/cover_points.txt dv/cover_exclude.txt "$build/report/cover_counts.txt" || status=1
+check_points dv/home_cover_points.txt dv/home_cover_exclude.txt "$build/report/home/cover_counts.txt" \
+  || status=1
 exit $status

@@ -96,6 +96,19 @@ class home_tests;
       "err_snp_agent":                err_snp_agent();
       "err_snp_beat":                 err_snp_beat();
       "err_log_overflow":             err_log_overflow();
+      "err_log_same_cycle":           err_log_same_cycle();
+      "snoop_full_queues":            snoop_full_queues();
+      "reset_queued_rerequest":       reset_queued_rerequest();
+      "sf_waiters_other_sets":        sf_waiters_other_sets();
+      "line_zero_after_reset":        line_zero_after_reset();
+      "set_zero_after_reset":         set_zero_after_reset();
+      "reset_queued_victim":          reset_queued_victim();
+      "request_buffer_full":          request_buffer_full();
+      "wb_pool_full":                 wb_pool_full();
+      "reset_half_wb":                reset_half_wb();
+      "reset_owner_wb_pending":       reset_owner_wb_pending();
+      "reset_owner_at_lookup":        reset_owner_at_lookup();
+      "err_lost_saturates":           err_lost_saturates();
       default: home_report::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1295,6 +1308,327 @@ class home_tests;
     env.read_reg(REG_STATUS, data);
     home_report::info($sformatf("STATUS %h after the lost count was cleared", data));
     env.write_reg(REG_IRQ_EN, 32'h0);
+    share(1, BASE + 42'h1);
+    env.drain();
+  endtask
+
+  // a line table error and a snoop engine error close together, at every offset up to eight
+  // cycles either way, each into an empty log
+  task err_log_same_cycle();
+    bit [31:0] count;
+    bit [31:0] info;
+    for (int offset = -8; offset <= 8; offset++) begin
+      line_t line = BASE + 42'h400 + line_t'(offset + 8);
+      int codes = 0;
+      if (offset < 0) begin
+        env.raw_snprsp(4, 201, 0, 0);
+        env.cycles(-offset);
+        env.raw_ack(6, line);
+      end else begin
+        env.raw_ack(6, line);
+        env.cycles(offset);
+        env.raw_snprsp(4, 201, 0, 0);
+      end
+      env.cycles(40);
+
+      env.read_reg(REG_LOG_COUNT, count);
+      if ((count & 32'hff0f) != 32'h2)
+        home_report::error($sformatf("offset %0d: LOG_COUNT %h after two errors into an empty log, expected 2 held and none lost",
+                                     offset, count));
+      for (int i = 0; i < int'(count[3:0]); i++) begin
+        env.read_reg(REG_LOG_INFO, info);
+        codes |= 1 << info[3:0];
+        env.write_reg(REG_LOG_POP, 32'h1);
+      end
+      if (codes != ((1 << HOME_ERR_ACK) | (1 << HOME_ERR_SNP_ID)))
+        home_report::error($sformatf("offset %0d: logged codes %b, expected ACK and SNP_ID", offset,
+                                     codes));
+      env.write_reg(REG_LOG_POP, 32'h2);
+    end
+    expect_log_empty("after the paired errors");
+    env.drain();
+  endtask
+
+  // two sharers' snoop queues stay full, and the third sharer must still be snooped
+  task snoop_full_queues();
+    line_t line = BASE + 42'h181;
+    home_request r;
+    for (int a = 1; a <= 3; a++) share(a, line);
+    env.fabric_hold[1] = 1;
+    env.fabric_hold[2] = 1;
+    r = env.agents[5].request(line, HOME_OP_READ_OWN);
+    for (int n = 0; n < 200 && !r.accepted; n++) env.cycles(1);
+    env.cycles(300);
+    expect_snoops(3, line, 1, INVALIDATE, "while the queues of agents 1 and 2 are full");
+    expect_snoops(1, line, 0, -1, "queue full");
+    expect_snoops(2, line, 0, -1, "queue full");
+    expect_waiting(r, "two sharers have not been snooped");
+
+    env.fabric_hold[1] = 0;
+    env.fabric_hold[2] = 0;
+    env.wait_filled(r);
+    for (int a = 1; a <= 3; a++) expect_snoops(a, line, 1, INVALIDATE);
+    expect_state(5, line, AGENT_OWNED);
+    env.drain();
+  endtask
+
+  // the request behind a grant is skipped by its agent's reset, and the line is then asked for
+  // through another line table entry while the lowest entries hold lines of the other banks
+  task reset_queued_rerequest();
+    line_t line = BASE + 42'h88;
+    home_request first;
+    home_request stale;
+    home_request later;
+    home_request held[$];
+    own(1, line);
+    env.agents[1].hold_snoops = 1;
+    first = env.agents[2].request(line, HOME_OP_READ_OWN);
+    env.wait_cycles_until_snooped(1, line, 1);
+    stale = env.agents[3].request(line, HOME_OP_READ_SHARED);
+    for (int n = 0; n < 200 && !stale.accepted; n++) env.cycles(1);
+    env.reset_agent(3, 20);
+    env.agents[1].release_all();
+    env.wait_filled(first);
+    env.agents[2].write(line);
+    settle(100);
+    if (stale.filled) home_report::error("the request of a reset agent was filled");
+
+    for (int i = 0; i < 6; i++) begin
+      env.agents[10+i].hold_acks = 1;
+      held.push_back(env.agents[10+i].request(BASE + 42'h101 + line_t'(i % 3) + line_t'(i / 3) * 42'h4,
+                                              HOME_OP_READ_OWN));
+    end
+    foreach (held[i]) env.wait_filled(held[i]);
+    later = env.agents[5].request(line, HOME_OP_READ_SHARED);
+    env.wait_filled(later, 1000);
+    expect_snoops(2, line, 1, SHARE, "by the request after the skipped one");
+    foreach (env.agents[a]) env.agents[a].release_all();
+    env.drain();
+  endtask
+
+  // while transactions wait for a way of a full set, lookups of other sets in every bank
+  // go ahead
+  task sf_waiters_other_sets();
+    int set = 304 % SETS;
+    home_request held[HOME_SF_WAYS];
+    home_request waiting[3];
+    for (int t = 0; t < HOME_SF_WAYS; t++) begin
+      env.agents[t].hold_acks = 1;
+      held[t] = env.agents[t].request(set_line(set, t), HOME_OP_READ_OWN);
+    end
+    foreach (held[t]) env.wait_filled(held[t]);
+    for (int i = 0; i < 3; i++)
+      waiting[i] = env.agents[20+i].request(set_line(set, 10 + i), HOME_OP_READ_OWN);
+    env.cycles(50);
+
+    for (int b = 0; b < 2 * int'(HOME_SF_BANKS); b++) begin
+      home_request r = env.agents[30+b].request(set_line((set + 4 + b) % SETS, 1), HOME_OP_READ_OWN);
+      env.wait_filled(r, 300);
+    end
+    foreach (waiting[i]) expect_waiting(waiting[i], "every way of the set is busy");
+
+    foreach (env.agents[a]) env.agents[a].release_all();
+    foreach (waiting[i]) env.wait_filled(waiting[i]);
+    env.drain();
+  endtask
+
+  // line address 0 from the first cycle after a home reset, through snoops and a write-back
+  task line_zero_after_reset();
+    home_request r;
+    fork
+      env.reset_home(10);
+      begin
+        env.cycles(3);
+        r = env.agents[1].request('0, HOME_OP_READ_OWN);
+      end
+    join
+    env.wait_filled(r);
+    env.agents[1].write('0);
+    settle();
+    share(2, '0);
+    own(3, '0);
+    expect_snoops(1, '0, 1, SHARE);
+    expect_snoops(2, '0, 1, INVALIDATE);
+    void'(env.agents[3].evict('0));
+    settle(100);
+    expect_memory('0, "after the write-back of line 0");
+    share(4, '0);
+    env.drain();
+  endtask
+
+  // the request behind a grant is skipped by its agent's reset, and later the grant's line is
+  // the only way of its set without an active transaction, so it must become the victim
+  task reset_queued_victim();
+    line_t line = BASE + 42'h88;
+    int set = int'(line % SETS);
+    home_request low[$];
+    home_request first;
+    home_request stale;
+    home_request busy[$];
+    home_request last;
+
+    // the grant runs in a high line table entry, which later requests do not reach
+    for (int i = 0; i < 10; i++) begin
+      env.agents[40+i].hold_acks = 1;
+      low.push_back(env.agents[40+i].request(BASE + 42'h101 + line_t'(i % 3) + line_t'(i / 3) * 42'h4,
+                                             HOME_OP_READ_OWN));
+    end
+    foreach (low[i]) env.wait_filled(low[i]);
+    first = env.agents[1].request(line, HOME_OP_READ_OWN);
+    env.wait_filled(first);
+    env.agents[1].write(line);
+    env.cycles(100);
+    env.agents[1].hold_snoops = 1;
+    first = env.agents[2].request(line, HOME_OP_READ_OWN);
+    env.wait_cycles_until_snooped(1, line, 1);
+    stale = env.agents[3].request(line, HOME_OP_READ_SHARED);
+    for (int n = 0; n < 200 && !stale.accepted; n++) env.cycles(1);
+    env.reset_agent(3, 20);
+    env.agents[1].release_all();
+    env.wait_filled(first);
+    env.agents[2].write(line);
+    env.cycles(300);
+    if (stale.filled) home_report::error("the request of a reset agent was filled");
+    for (int i = 0; i < 10; i++) env.agents[40+i].release_all();
+    settle(100);
+
+    // every other way of the set is held by a transaction waiting for its CompAck
+    for (int t = 1; t < HOME_SF_WAYS; t++) begin
+      env.agents[20+t].hold_acks = 1;
+      busy.push_back(env.agents[20+t].request(set_line(set, t), HOME_OP_READ_OWN));
+    end
+    foreach (busy[i]) env.wait_filled(busy[i]);
+    last = env.agents[30].request(set_line(set, HOME_SF_WAYS), HOME_OP_READ_OWN);
+    env.wait_filled(last, 1500);
+    expect_snoops(2, line, 1, INVALIDATE, "as the victim of its set");
+    foreach (env.agents[a]) env.agents[a].release_all();
+    env.drain();
+  endtask
+
+  // the first line table entry holds a line of another bank while set 0 fills up after a home
+  // reset, and every way of set 0 must be free for its own lines
+  task set_zero_after_reset();
+    home_request first;
+    home_request r[HOME_SF_WAYS];
+    bit [31:0] start;
+    bit [31:0] later;
+    env.agents[1].hold_acks = 1;
+    first = env.agents[1].request(BASE + 42'h101, HOME_OP_READ_OWN);
+    env.wait_filled(first);
+    env.read_reg(REG_EVICT_COUNT, start);
+    for (int t = 0; t < HOME_SF_WAYS; t++) begin
+      env.agents[2+t].hold_acks = 1;
+      r[t] = env.agents[2+t].request(set_line(0, t), HOME_OP_READ_OWN);
+    end
+    foreach (r[t]) env.wait_filled(r[t], 1000);
+    env.read_reg(REG_EVICT_COUNT, later);
+    expect_delta("EVICT_COUNT while set 0 fills", start, later, 0);
+    for (int t = 0; t < HOME_SF_WAYS; t++) expect_snoops(2 + t, set_line(0, t), 0);
+    foreach (env.agents[a]) env.agents[a].release_all();
+    env.drain();
+  endtask
+
+  // three lines whose owner holds its snoops collect more requests than the request buffer has
+  // entries, and no transaction ends until the snoops are answered
+  task request_buffer_full();
+    line_t lines[3];
+    home_request r[$];
+    int accepted = 0;
+    foreach (lines[i]) begin
+      lines[i] = BASE + 42'h7000 + line_t'(i);
+      own(0, lines[i]);
+    end
+    env.agents[0].hold_snoops = 1;
+    for (int a = 1; a < HOME_AGENTS; a++)
+      foreach (lines[i]) r.push_back(env.agents[a].request(lines[i], HOME_OP_READ_OWN));
+    env.cycles(400);
+    foreach (r[i]) accepted += int'(r[i].accepted);
+    if (accepted != int'(HOME_REQS))
+      home_report::error($sformatf("%0d of %0d requests accepted while no transaction can end, expected %0d",
+                                   accepted, r.size(), HOME_REQS));
+    env.agents[0].release_all();
+    foreach (r[i]) env.wait_filled(r[i], 15000);
+    env.drain();
+  endtask
+
+  // write responses come late, so every tracked memory write stays open and the write-backs
+  // behind them wait in the write-back pool
+  task wb_pool_full();
+    int count = HOME_WRITES + HOME_LTE_WB + 4;
+    for (int i = 0; i < count; i++) own(i, BASE + 42'h8000 + line_t'(i));
+    env.mem.set_latency(env.mem.read_latency(), 400);
+    for (int i = 0; i < count; i++) void'(env.agents[i].evict(BASE + 42'h8000 + line_t'(i)));
+    env.cycles(300);
+    env.mem.set_latency(env.mem.read_latency(), 40);
+    settle(200);
+    for (int i = 0; i < count; i++) expect_memory(BASE + 42'h8000 + line_t'(i), "after the write-back");
+    env.drain();
+  endtask
+
+  // with the write buffer full, beat 0 of one more write-back is taken and its agent resets
+  // before beat 1 can follow
+  task reset_half_wb();
+    int writers = HOME_WBUF_LINES + 1;
+    int last = writers - 1;
+    for (int i = 0; i < writers; i++) own(i, BASE + 42'h4100 + line_t'(i));
+    env.mem.set_ready(100, 0);
+    for (int i = 0; i < last; i++) void'(env.agents[i].evict(BASE + 42'h4100 + line_t'(i)));
+    env.cycles(100);
+    void'(env.agents[last].evict(BASE + 42'h4100 + line_t'(last)));
+    env.cycles(50);
+    env.reset_agent(last, 20);
+    env.mem.set_ready(100, 100);
+    settle(100);
+    for (int i = 0; i < last; i++) expect_memory(BASE + 42'h4100 + line_t'(i), "after the write-back");
+    share(40, BASE + 42'h4100 + line_t'(last));
+    env.drain();
+  endtask
+
+  // the owner answers the snoop with a miss and is reset before its write-back is sent
+  task reset_owner_wb_pending();
+    line_t line = BASE + 42'h88;
+    home_request r;
+    own(1, line);
+    env.agents[1].evict_on_snoop[line] = 1;
+    env.agents[1].hold_wbs = 1;
+    r = env.agents[2].request(line, HOME_OP_READ_OWN);
+    env.wait_cycles_until_snooped(1, line, 1);
+    env.cycles(20);
+    env.reset_agent(1, 20);
+    env.wait_filled(r);
+    env.agents[2].write(line);
+    settle(100);
+    share(3, line);
+    env.drain();
+  endtask
+
+  // the owner is reset at each delay after another agent's request is accepted, so that some
+  // resets meet the transaction before its snoop is sent
+  task reset_owner_at_lookup();
+    for (int delay = 0; delay < 12; delay++) begin
+      line_t line = BASE + 42'h8100 + line_t'(delay);
+      home_request r;
+      own(1, line);
+      r = env.agents[2].request(line, HOME_OP_READ_OWN);
+      for (int n = 0; n < 200 && !r.accepted; n++) env.cycles(1);
+      env.cycles(delay);
+      env.reset_agent(1, 10);
+      env.wait_filled(r);
+      settle();
+    end
+    share(3, BASE + 42'h8100);
+    env.drain();
+  endtask
+
+  // more errors than the log and its lost count can hold
+  task err_lost_saturates();
+    int errors = HOME_ERRLOG_DEPTH + 300;
+    for (int i = 0; i < errors; i++) env.raw_ack(i % HOME_AGENTS, BASE + 42'h300 + line_t'(i));
+    env.cycles(2 * errors);
+    env.expect_reg(REG_LOG_COUNT, 32'hff08, 32'hff0f, "LOG_COUNT after 308 errors");
+    for (int i = 0; i < HOME_ERRLOG_DEPTH; i++) env.write_reg(REG_LOG_POP, 32'h1);
+    env.write_reg(REG_LOG_POP, 32'h2);
+    env.expect_reg(REG_LOG_COUNT, 32'h0, 32'hff0f, "LOG_COUNT after popping and clearing");
     share(1, BASE + 42'h1);
     env.drain();
   endtask

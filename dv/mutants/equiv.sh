@@ -1,22 +1,23 @@
 #!/usr/bin/env bash
 # usage: equiv.sh [build folder] [mutant id ...]
-# Proves each waived mutant (or the named ones) equivalent to the design from reset: the
-# row is applied to a copy of its file, the copy's module is renamed, and
-# fau_<unit>_equiv.sby compares the two.
+# Proves each waived mutant (or the named ones) of MUTANT_TABLE equivalent to the design from
+# reset: the row is applied to a copy of its file, the copy's module is renamed, and
+# <module>_equiv.sby compares the two.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$(mkdir -p "${1:-$root/build/mutants/equiv}" && cd "${1:-$root/build/mutants/equiv}" && pwd)
 shift || true
 limit=${FORMAL_TIMEOUT:-300}
+table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
 
 prove_one() {
   local id=$1 unit file line old new proof module work start rc result
-  IFS=$'\t' read -r _ unit file line old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
+  IFS=$'\t' read -r _ unit file line old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   [[ -n "${file:-}" ]] || { echo "$id: no such row"; return 1; }
-  proof=fau_${unit}_equiv
-  [[ -f $root/dv/mutants/$proof.sby ]] || { echo "$id: no $proof.sby"; return 1; }
   module=$(basename "$file" .sv)
+  proof=${module}_equiv
+  [[ -f $root/dv/mutants/$proof.sby ]] || { echo "$id: no $proof.sby"; return 1; }
 
   work=$build/$id
   rm -rf "$work"
@@ -55,7 +56,7 @@ prove_one() {
 if [[ $# -gt 0 ]]; then
   ids=("$@")
 else
-  mapfile -t ids < <(awk -F'\t' '$1 ~ /^M[0-9]+$/ && $7 ~ /^waived:/ {print $1}' "$root/dv/mutants/mutants.tsv")
+  mapfile -t ids < <(awk -F'\t' '$1 ~ /^M[0-9]+$/ && $7 ~ /^waived:/ {print $1}' "$table")
 fi
 [[ ${#ids[@]} -gt 0 ]] || { echo "no waived mutants"; exit 0; }
 

@@ -59,7 +59,7 @@ build_sim() {
 # run the test, echo passed, failed, timeout, no-test or exit-N
 run_test() {
   local work=$1 test=$2 sim=$3 file=$4 list name seed extra rc log
-  log=$work/test.log
+  log=$work/${5:-test}.log
   if [[ $test == dv/unit/* ]]; then
     list=$root/dv/tests/cases/${test#dv/unit/}.list
     name=""
@@ -108,12 +108,46 @@ if [[ $# -gt 0 ]]; then
 fi
 [[ -n "$rows" ]] || { echo "no mutant rows"; exit 1; }
 
-# baselines first, each test unmutated
+# baselines first, unmutated: one build per testbench, then each test on it
 declare -A baseline
+declare -A bench_tests
 tests=$(cut -f7 <<< "$rows" | grep -v '^waived:' | sort -u)
 for test in $tests; do
   block_file=$(awk -F'\t' -v t="$test" '$7 == t {print $3; exit}' <<< "$rows")
-  run_one "base_$test" "" "" "" "" "$test" "$block_file" > "$build/base_${test//\//_}.result" &
+  if [[ $test == dv/unit/* ]]; then
+    bench=${test#dv/unit/}
+  elif [[ $block_file == rtl/fau_home_* ]]; then
+    bench=home
+  else
+    bench=top
+  fi
+  bench_tests[$bench]+="$test $block_file "
+done
+
+run_base() {
+  local work=$build/base_$1 sim test block_file
+  shift
+  prepare "$work" "" "" "" ""
+  sim=$(build_sim "$work" "$1" "$2") || sim=""
+  while [[ $# -gt 0 ]]; do
+    test=$1
+    block_file=$2
+    shift 2
+    if [[ -z $sim ]]; then
+      printf '%s\tbuild-error\n' "$test" > "$build/base_${test//\//_}.result"
+    else
+      printf '%s\t%s\n' "$test" "$(run_test "$work" "$test" "$sim" "$block_file" "${test//\//_}")" \
+        > "$build/base_${test//\//_}.result" &
+      while (( $(jobs -r | wc -l) >= workers )); do wait -n; done
+    fi
+  done
+  wait
+  rm -rf "$work/rtl" "$work/build"
+}
+
+for bench in "${!bench_tests[@]}"; do
+  # shellcheck disable=SC2086
+  run_base "$bench" ${bench_tests[$bench]} &
   while (( $(jobs -r | wc -l) >= workers )); do wait -n; done
 done
 wait

@@ -637,8 +637,9 @@ module fau_home_sf_tb;
   endtask
 
   // reset and clearing, checked against the ready rise of the home node
-  localparam string ALL_TESTS[8] = '{
-      "random", "random_reset", "alloc_pair", "waiters", "replay", "sweep", "sweep_race", "clear"
+  localparam string ALL_TESTS[9] = '{
+      "random", "random_reset", "alloc_pair", "waiters", "waiters_other_sets", "replay", "sweep",
+      "sweep_race", "clear"
   };
 
   task automatic run_test(string name);
@@ -650,6 +651,7 @@ module fau_home_sf_tb;
       "replay": test_replay();
       "sweep": test_sweep();
       "sweep_race": test_sweep_race();
+      "waiters_other_sets": test_waiters_other_sets();
       "clear": test_clear();
       default: env.error($sformatf("unknown test %s", name));
     endcase
@@ -841,6 +843,45 @@ module fau_home_sf_tb;
     for (int e = 8; e < 12; e++) env.entries[e].keep = 1'b0;
     env.entries[HOME_LTE_EVICT_FIRST].keep = 1'b0;
     drain("waiters");
+  endtask
+
+  // waiters of a full set stay asleep until a way frees, so lookups of other sets in its bank
+  // take the bare pipeline from acceptance at L0 to the result at L3
+  task automatic test_waiters_other_sets();
+    int set;
+    int lte;
+    int unsigned start;
+    set = $urandom_range(0, HOME_SF_SETS - 1);
+    for (int w = 0; w < HOME_SF_WAYS; w++)
+      install(w, env.make_line(set, w), env.shared_by(w, w + 8));
+    for (int w = 0; w < HOME_SF_WAYS; w++) claim(w, env.make_line(set, w), 1'b1);
+    for (int e = 8; e < 11; e++) begin
+      env.entries[e].keep = 1'b1;
+      env.push_lookup(e, env.make_line(set, 40 + e), 1'b1);
+      run(SETTLE_CYCLES);
+    end
+
+    for (int i = 0; i < 16; i++) begin
+      lte = 12 + i;
+      env.entries[lte].keep = 1'b1;
+      env.push_lookup(lte, env.make_line((set + HOME_SF_BANKS * (i + 1)) % HOME_SF_SETS, 1), 1'b1);
+      start = env.cycle;
+      while (!env.m_pending[lte] && env.result_count[lte] == 0 && env.cycle - start < 100) step();
+      start = env.cycle;
+      while (env.result_count[lte] == 0 && env.cycle - start < 100) step();
+      if (env.cycle - start > 3) begin
+        env.error($sformatf("lookup of set %0d took %0d cycles from acceptance to result beside the waiters of set %0d, expected 3",
+                            (set + HOME_SF_BANKS * (i + 1)) % HOME_SF_SETS, env.cycle - start, set));
+      end
+      run(2);
+    end
+    if (env.result_count[8] != 1 || env.result_count[9] != 1 || env.result_count[10] != 1)
+      env.error("a waiter of the full set got a second result with no way freed");
+
+    for (int w = 0; w < HOME_SF_WAYS; w++) env.give_back(w);
+    run(SETTLE_CYCLES);
+    for (int e = 8; e < 28; e++) env.entries[e].keep = 1'b0;
+    drain("waiters_other_sets");
   endtask
 
   // a way of the set is cleared while a lookup of the set is between read and compare

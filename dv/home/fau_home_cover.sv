@@ -1,0 +1,358 @@
+module fau_home_cover
+  import fau_home_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             is_req,
+    input logic             is_evict,
+    input logic             is_wb,
+    input logic             op_own,
+    input logic             decide,
+    input home_sf_state_e   decide_state,
+    input logic             decide_owner_self,
+    input logic             requester_sharer,
+    input logic             snoop_done_valid,
+    input home_snoop_done_t snoop_done,
+    input logic             owner_other,
+    input logic             owner_self,
+    input home_sf_state_e   rec_state,
+    input logic             wb_take,
+    input logic             wb_join,
+    input logic             wb_keep,
+    input logic             wb_result,
+    input logic             wb_owner_ok,
+    input logic             way_none,
+    input logic             victim_busy,
+    input logic             skip_start,
+    input logic             req_falls,
+    input logic             fill_issued,
+    input logic             fill_done,
+    input logic             ack_got,
+    input logic             own_got,
+    input logic             owner_gone,
+    input logic             wb_cancel
+);
+
+  logic snoop_hit;
+  logic snoop_miss;
+
+  assign snoop_hit  = snoop_done_valid && snoop_done.hit && !snoop_done.lost;
+  assign snoop_miss = snoop_done_valid && !snoop_done.hit && !snoop_done.lost;
+
+  // grant table, one point per row
+  grant_not_held_shared :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decide && is_req && !op_own && decide_state == HOME_SF_INVALID);
+  grant_not_held_own :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decide && is_req && op_own && decide_state == HOME_SF_INVALID);
+  grant_shared_shared :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decide && is_req && !op_own && decide_state == HOME_SF_SHARED);
+  grant_shared_own_sharer :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decide && is_req && op_own && decide_state == HOME_SF_SHARED && requester_sharer);
+  grant_shared_own_outsider :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decide && is_req && op_own && decide_state == HOME_SF_SHARED && !requester_sharer);
+  grant_owned_own_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) is_req && owner_other && op_own && snoop_hit);
+  grant_owned_own_miss :
+  cover property (@(posedge clk) disable iff (!rst_n) is_req && owner_other && op_own && snoop_miss);
+  grant_owned_shared_hit_keep :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    is_req && owner_other && !op_own && snoop_hit && snoop_done.kept);
+  grant_owned_shared_hit_drop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    is_req && owner_other && !op_own && snoop_hit && !snoop_done.kept);
+  grant_owned_shared_miss :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    is_req && owner_other && !op_own && snoop_miss);
+  grant_owned_requester_own :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decide && is_req && op_own && decide_state == HOME_SF_OWNED && decide_owner_self);
+  grant_owned_requester_shared :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decide && is_req && !op_own && decide_state == HOME_SF_OWNED && decide_owner_self);
+
+  // evictions and write-backs that meet a transaction
+  evict_owned_hit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    is_evict && rec_state == HOME_SF_OWNED && snoop_hit);
+  evict_owned_miss :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    is_evict && rec_state == HOME_SF_OWNED && snoop_miss);
+  evict_shared :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    is_evict && rec_state == HOME_SF_SHARED && snoop_done_valid);
+  wb_crossing_evict_snoop :
+  cover property (@(posedge clk) disable iff (!rst_n) is_evict && wb_take && wb_join);
+  wb_crossing_request_snoop :
+  cover property (@(posedge clk) disable iff (!rst_n) is_req && owner_other && wb_take && wb_join);
+  wb_overtakes_compack :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_take && wb_keep);
+  owner_rerequest_before_wb :
+  cover property (@(posedge clk) disable iff (!rst_n) is_req && owner_self && wb_take && wb_join);
+  wb_pool_owner_clears :
+  cover property (@(posedge clk) disable iff (!rst_n) is_wb && wb_result && wb_owner_ok);
+  wb_pool_not_owner :
+  cover property (@(posedge clk) disable iff (!rst_n) is_wb && wb_result && !wb_owner_ok);
+
+  // ways of the snoop filter
+  set_every_way_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) is_req && way_none);
+  victim_line_active :
+  cover property (@(posedge clk) disable iff (!rst_n) victim_busy);
+
+  // agent reset with work pending
+  reset_queued_request :
+  cover property (@(posedge clk) disable iff (!rst_n) skip_start);
+  reset_requester_before_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) req_falls && !fill_issued);
+  reset_requester_fill_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) req_falls && fill_issued && !fill_done);
+  reset_requester_before_compack :
+  cover property (@(posedge clk) disable iff (!rst_n) req_falls && fill_done && !ack_got);
+  reset_requester_wb_kept :
+  cover property (@(posedge clk) disable iff (!rst_n) req_falls && own_got);
+  reset_owner_before_snoop :
+  cover property (@(posedge clk) disable iff (!rst_n) owner_gone);
+  reset_owner_snoop_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_done_valid && snoop_done.lost);
+  reset_owner_before_wb :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_cancel);
+
+endmodule
+
+module fau_home_table_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic run,
+    input logic any_active,
+    input logic gen_pool_full,
+    input logic wb_pool_wait,
+    input logic evict_pool_wait,
+    input logic queue_move
+);
+
+  general_pool_full :
+  cover property (@(posedge clk) disable iff (!rst_n) gen_pool_full);
+  wb_pool_full :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_pool_wait);
+  evict_pool_full :
+  cover property (@(posedge clk) disable iff (!rst_n) evict_pool_wait);
+  queue_handed_to_general :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_move);
+
+  // the reset is sampled raw, so the cycle before it shows the open transactions. Only resets
+  // after the first one count, because the random state before it would match as well
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  home_reset_mid_traffic :
+  cover property (@(posedge clk) reset_seen_q && run && any_active ##1 !rst_n);
+
+endmodule
+
+module fau_home_ingress_cover
+  import fau_home_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    home_ready,
+    input logic                    req_accept,
+    input logic                    req_wait_buffer,
+    input logic                    req_wait_sweep,
+    input logic                    req_valid,
+    input logic [HOME_AGENT_W-1:0] req_agent,
+    input logic [ HOME_AGENTS-1:0] agent_ready,
+    input logic                    hold_abandon
+);
+
+  logic                   home_ready_q;
+  logic [HOME_AGENTS-1:0] agent_ready_q;
+  logic [HOME_AGENTS-1:0] agent_ready_qq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      home_ready_q   <= 1'b0;
+      agent_ready_q  <= '0;
+      agent_ready_qq <= '0;
+    end else begin
+      home_ready_q   <= home_ready;
+      agent_ready_q  <= agent_ready;
+      agent_ready_qq <= agent_ready_q;
+    end
+  end
+
+  request_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n) req_wait_buffer);
+  request_waits_for_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n) req_wait_sweep);
+  request_as_home_ready_rises :
+  cover property (@(posedge clk) disable iff (!rst_n) home_ready && !home_ready_q && req_accept);
+  // a request in the cycle the agent's ready rises or in the next one
+  request_as_agent_ready_rises :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    req_valid && home_ready && agent_ready[req_agent] && !agent_ready_qq[req_agent]);
+  reset_half_wb_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) hold_abandon);
+
+endmodule
+
+module fau_home_data_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic wbuf_full_wait,
+    input logic fill_withdrawn
+);
+
+  write_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n) wbuf_full_wait);
+  reset_fill_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_withdrawn);
+
+endmodule
+
+module fau_home_sf_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic sweep_busy
+);
+
+  logic sweep_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sweep_busy_q <= 1'b0;
+    else sweep_busy_q <= sweep_busy;
+  end
+
+  reset_sweep_started :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep_busy && !sweep_busy_q);
+
+endmodule
+
+module fau_home_regs_cover
+  import fau_home_pkg::*;
+(
+    input logic      clk,
+    input logic      rst_n,
+    input logic      ingress_valid,
+    input home_err_e ingress_code,
+    input logic      table_valid,
+    input home_err_e table_code,
+    input logic      snoop_valid,
+    input home_err_e snoop_code,
+    input logic      entry_lost
+);
+
+  logic [15:0] reported;
+
+  always_comb begin
+    reported = '0;
+    if (ingress_valid) reported[ingress_code] = 1'b1;
+    if (table_valid) reported[table_code] = 1'b1;
+    if (snoop_valid) reported[snoop_code] = 1'b1;
+  end
+
+  error_opcode : cover property (@(posedge clk) disable iff (!rst_n) reported[HOME_ERR_OPCODE]);
+  error_not_ready : cover property (@(posedge clk) disable iff (!rst_n) reported[HOME_ERR_NOT_READY]);
+  error_ack : cover property (@(posedge clk) disable iff (!rst_n) reported[HOME_ERR_ACK]);
+  error_wb_owner : cover property (@(posedge clk) disable iff (!rst_n) reported[HOME_ERR_WB_OWNER]);
+  error_wb_beat : cover property (@(posedge clk) disable iff (!rst_n) reported[HOME_ERR_WB_BEAT]);
+  error_snp_id : cover property (@(posedge clk) disable iff (!rst_n) reported[HOME_ERR_SNP_ID]);
+  error_snp_agent : cover property (@(posedge clk) disable iff (!rst_n) reported[HOME_ERR_SNP_AGENT]);
+  error_snp_beat : cover property (@(posedge clk) disable iff (!rst_n) reported[HOME_ERR_SNP_BEAT]);
+
+  error_log_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) entry_lost);
+
+endmodule
+
+bind fau_home_table_txn fau_home_cover u_fau_home_cover (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .is_req           (kind_q == K_REQ),
+    .is_evict         (kind_q == K_EVICT),
+    .is_wb            (kind_q == K_WB),
+    .op_own           (op_own),
+    .decide           (decide),
+    .decide_state     (decide_entry.state),
+    .decide_owner_self(decide_owned && decide_owner == info_q.agent),
+    .requester_sharer (decide_entry.holders[info_q.agent]),
+    .snoop_done_valid (snoop_done_valid),
+    .snoop_done       (snoop_done),
+    .owner_other      (owner_other),
+    .owner_self       (owner_self),
+    .rec_state        (rec_q.state),
+    .wb_take          (wb_take),
+    .wb_join          (wb_join),
+    .wb_keep          (wb_keep),
+    .wb_result        (result_valid && state_q == T_RESULT),
+    .wb_owner_ok      (wb_owner_ok),
+    .way_none         (result_valid && (state_q inside {T_RESULT, T_WAY}) &&
+                       result.kind == HOME_WAY_NONE),
+    .victim_busy      (state_q == T_VSEARCH && victim_busy),
+    .skip_start       (state_q == T_IDLE && start_req && !(agent_ready[start_req_info.agent] &&
+                       !sweep_mask[start_req_info.agent] && !start_req_info.gone)),
+    .req_falls        (kind_q == K_REQ && state_q == T_RUN && !req_live && !req_reset_q),
+    .fill_issued      (fill_issued_q),
+    .fill_done        (fill_done_q),
+    .ack_got          (ack_got_q),
+    .own_got          (own_got_q),
+    .owner_gone       (owner_gone),
+    .wb_cancel        (wb_cancel)
+);
+
+bind fau_home_table fau_home_table_cover u_fau_home_table_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .run            (run_q),
+    .any_active     (active != '0),
+    .gen_pool_full  (gen_free == '0),
+    .wb_pool_wait   (wb1_valid_q && wb_match == '0 && wb_free == '0),
+    .evict_pool_wait(vic1_valid_q && !vic_busy && evict_free == '0),
+    .queue_move     (alloc_move)
+);
+
+bind fau_home_ingress fau_home_ingress_cover u_fau_home_ingress_cover (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .home_ready                 (home_ready),
+    .req_accept                 (req_accept),
+    .req_wait_buffer            (agent_home_req_valid && home_ready && !req_bad && !alloc_found),
+    .req_wait_sweep             (agent_home_req_valid && home_ready && !req_bad &&
+                                 ingress_sweep_mask[agent_home_req.agent]),
+    .req_valid                  (agent_home_req_valid),
+    .req_agent                  (agent_home_req.agent),
+    .agent_ready                (agent_home_ready),
+    .hold_abandon               (hold_abandon)
+);
+
+bind fau_home_data fau_home_data_cover u_fau_home_data_cover (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .wbuf_full_wait(ingress_data_wb_valid && !ingress_data_wb.beat && !wb_open_q && wb_free == '0),
+    .fill_withdrawn(data_table_fill_done_valid && data_table_fill_done.dropped)
+);
+
+bind fau_home_sf fau_home_sf_cover u_fau_home_sf_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .sweep_busy(sf_regs_sweep_busy)
+);
+
+bind fau_home_regs fau_home_regs_cover u_fau_home_regs_cover (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ingress_valid(ingress_regs_err_valid),
+    .ingress_code (ingress_regs_err.code),
+    .table_valid  (table_regs_err_valid),
+    .table_code   (table_regs_err.code),
+    .snoop_valid  (snoop_regs_err_valid),
+    .snoop_code   (snoop_regs_err.code),
+    .entry_lost   (log_lost_now != '0)
+);
