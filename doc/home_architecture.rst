@@ -97,7 +97,7 @@ overlap.
    A newly allocated entry is loaded into the lookup port in its allocation
    cycle when no other entry waits for the port.
    The result carries the entry (state and holders, agents in
-   ``ingress_sweep_mask`` removed), the way, and whether the way was a hit, a
+   ``table_sf_sweep_mask`` removed), the way, and whether the way was a hit, a
    free way, a victim or none. The transaction keeps this entry as its
    recorded entry until it ends.
 2. Decide by the grant table of the specification. Send a snoop job to the
@@ -131,12 +131,41 @@ overlap.
    request of the queue starts.
 
 A write-back pool transaction looks its line up without ``alloc``. A hit whose
-owner is the writer clears the entry, anything else is a ``WB_OWNER`` error.
+owner is the writer clears the entry, anything else is a ``WB_OWNER`` error
+(not logged for a writer whose ready is low).
 An eviction transaction starts with the victim's recorded entry from the
 requester's result, sends INVALIDATE to its holders, copies an owner's hit
 data to a write buffer slot and writes it to memory, waits for an owner's
 write-back on a miss, then writes the way as INVALID and hands it to the
 requester that chose it.
+
+Write-backs of a reset agent
+----------------------------
+
+A write-back header reaches the header stage two or three cycles after its
+beat 1 was taken, so its agent can be reset in between. The data path
+abandons a write-back that is still open when the ready falls, so every
+header of a reset agent is already in the data path's header register or the
+header stage in the cycle the agent's bit rises in ``ingress_sweep_mask``.
+Such a header is judged like any other, against what the agent held when its
+beats were taken. Three rules keep that state in place until the header has
+been judged:
+
+* The snoop filter sees the table's sweep view ``table_sf_sweep_mask``, which
+  is ``ingress_sweep_mask`` a cycle late and without every agent that has a
+  header in the data path's header register, in the header stage or in a
+  write-back pool lookup. The sweep does not start for such an agent and its
+  lookup results still name it, so a write-back pool lookup finds the agent as
+  owner and a transaction records it.
+* A transaction whose recorded owner is reset treats the owner's data as lost
+  (a snoop that is not answered, or an expected write-back that is cancelled)
+  only when no header of the owner is in the header register or the header
+  stage. Until then the owner stays recorded and its write-back can join. An
+  eviction keeps a reset owner in its recorded entry for the same reason.
+* A request transaction whose requester is reset does not end while a header
+  of the requester waits. A write-back of the requester kept before its
+  CompAck arrived is released unwritten. One that arrived after the CompAck is
+  written to memory if dirty.
 
 Snoop filter pipeline
 ---------------------
@@ -180,7 +209,7 @@ the waiting list (entry, set, age). When an update or claim release frees a
 way of a set, the oldest waiter of that set is woken and looked up again with
 priority, so later lookups cannot take the way first.
 
-Sweep. While ``ingress_sweep_mask`` is not zero and no sweep runs, the sweep
+Sweep. While ``table_sf_sweep_mask`` is not zero and no sweep runs, the sweep
 latches the mask and walks every set of every bank: read, clear the masked
 agents from the vectors of every way (an entry left with no holder, or an
 owner in the mask, becomes INVALID), write back. Claimed ways are swept too,

@@ -65,8 +65,9 @@ module fau_home_table
     output logic            [HOME_WBUF_W-1:0] table_data_release_slot,
 
     // agent state
-    input logic [HOME_AGENTS-1:0] ingress_agent_ready,
-    input logic [HOME_AGENTS-1:0] ingress_sweep_mask,
+    input  logic [HOME_AGENTS-1:0] ingress_agent_ready,
+    input  logic [HOME_AGENTS-1:0] ingress_sweep_mask,
+    output logic [HOME_AGENTS-1:0] table_sf_sweep_mask,
 
     // errors and events
     output logic      table_regs_err_valid,
@@ -273,6 +274,10 @@ module fau_home_table
   home_fill_cmd_t  [         LTE-1:0]                  fill_entry;
   home_snoop_job_t [         LTE-1:0]                  snoop_entry;
   home_sf_lookup_t [         LTE-1:0]                  lookup_entry;
+  logic            [         LTE-1:0][HOME_AGENTS-1:0] sweep_hold;
+  logic            [ HOME_AGENTS-1:0]                  wb_held;
+  logic            [ HOME_AGENTS-1:0]                  sweep_seen_q;
+  logic            [ HOME_AGENTS-1:0]                  sweep_held_q;
 
   // output channels
   logic                                                update_valid;
@@ -755,9 +760,13 @@ module fau_home_table
         .err_gnt(err_gnt[i]),
         .done_want(done_want[i]),
         .finish_gnt(finish_gnt[i]),
+        .wb_stage_valid(wb1_valid_q),
+        .wb_in_valid(data_table_wb_valid),
+        .wb_in_agent(data_table_wb.agent),
         .busy(txn_busy[i]),
         .is_req(txn_req[i]),
-        .outstanding(txn_outstanding[i])
+        .outstanding(txn_outstanding[i]),
+        .sweep_hold(sweep_hold[i])
     );
 
     assign lookup_data[i] = lookup_entry[i];
@@ -893,6 +902,31 @@ module fau_home_table
       .gnt         (copy_gnt)
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  // sweep view of the snoop filter
+  // An agent whose write-back header has not been judged yet stays out of the snoop filter's
+  // sweep and result masking, so the entry that judges the header still names the agent. The
+  // mask is passed on a cycle late, because a header taken just before the fall can reach the
+  // data path's header register as late as the cycle the mask rises.
+  always_comb begin
+    wb_held = '0;
+    if (data_table_wb_valid) wb_held[data_table_wb.agent] = 1'b1;
+    if (wb1_valid_q) wb_held[wb1_q.agent] = 1'b1;
+    for (int i = 0; i < LTE; i++) begin
+      if (WB_POOL[i]) wb_held = wb_held | sweep_hold[i];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_seen_q <= '0;
+      sweep_held_q <= '0;
+    end else begin
+      sweep_seen_q <= ingress_sweep_mask;
+      sweep_held_q <= wb_held;
+    end
+  end
+  assign table_sf_sweep_mask = ingress_sweep_mask & sweep_seen_q & ~sweep_held_q;
 
   // slot releases: a refused write-back header goes first
   assign release_entry = !wb_drop;

@@ -87,6 +87,9 @@ module fau_home_table_txn
     // verilator lint_off UNUSEDSIGNAL
     input  home_wb_hdr_t                    wb_hdr,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                            wb_stage_valid,
+    input  logic                            wb_in_valid,
+    input  logic         [HOME_AGENT_W-1:0] wb_in_agent,
     input  logic                            wb_take,
     output logic                            wb_join,
     output logic                            wb_keep,
@@ -104,9 +107,10 @@ module fau_home_table_txn
     output logic done_want,
     input  logic finish_gnt,
 
-    output logic busy,
-    output logic is_req,
-    output logic outstanding
+    output logic                   busy,
+    output logic                   is_req,
+    output logic                   outstanding,
+    output logic [HOME_AGENTS-1:0] sweep_hold
 );
 
   typedef enum logic [3:0] {
@@ -175,6 +179,7 @@ module fau_home_table_txn
   logic           [ HOME_WBUF_W-1:0] own_slot_q;
   logic                              own_dirty_q;
   logic                              own_applied_q;
+  logic                              own_apply;
   logic                              fill_issued_q;
   logic                              fill_done_q;
   logic                              fill_dropped_q;
@@ -215,6 +220,10 @@ module fau_home_table_txn
   logic                              owner_dead;
   logic                              owner_reset_q;
   logic           [ HOME_AGENTS-1:0] gone_mask;
+  logic                              owner_pending;
+  logic                              req_pending;
+  logic                              owner_lost;
+  logic                              own_after_ack_q;
 
   // decision inputs
   logic                              decide;
@@ -283,9 +292,16 @@ module fau_home_table_txn
   ) == info_q.agent);
 
   // collection state
+  // a reset agent's write-back header that is still on its way from the data path was taken
+  // before the reset, so the owner's data counts as lost only once no header of it is left
+  assign owner_pending = (wb_in_valid && (wb_in_agent == owner_q)) ||
+      (wb_stage_valid && (wb_hdr.agent == owner_q));
+  assign req_pending = (wb_in_valid && (wb_in_agent == info_q.agent)) ||
+      (wb_stage_valid && (wb_hdr.agent == info_q.agent));
   assign owner_dead = owner_reset_q || !owner_live;
-  assign wb_cancel = wb_expect_q && !wb_got_q && owner_dead;
-  assign owner_gone = (state_q == T_RUN) && owner_other && snoop_need_q && !snoop_gnt && owner_dead;
+  assign owner_lost = owner_dead && !owner_pending;
+  assign wb_cancel = wb_expect_q && !wb_got_q && owner_lost;
+  assign owner_gone = (state_q == T_RUN) && owner_other && snoop_need_q && !snoop_gnt && owner_lost;
   assign gone_mask = sweep_mask | ~agent_ready;
   assign data_ready = !snoop_need_q && !snoop_wait_q && !read_need_q && !read_wait_q &&
       !(wb_expect_q && !wb_got_q);
@@ -297,11 +313,13 @@ module fau_home_table_txn
   always_comb begin
     collected = (state_q == T_RUN) && data_ready && !wb_match;
     if (kind_q == K_REQ) begin
-      collected = collected && !way_wait_q &&
+      collected = collected && !way_wait_q && !(req_gone && req_pending) &&
           (fill_done_q || (!fill_issued_q && req_gone)) &&
           (ack_got_q || req_gone || fill_dropped_q);
     end
   end
+  // a reset requester's write-back is dropped only if it came ahead of the CompAck
+  assign own_apply = !req_gone || own_after_ack_q;
   assign drained = !copy_need_q && !copy_wait_q && !copy_write_q && !slot_write_q &&
       !slot_release_q && !own_write_q && !own_release_q && !write_busy_q && !err_need_q;
 
@@ -408,6 +426,13 @@ module fau_home_table_txn
   assign outstanding = snoop_wait_q || read_wait_q || (wb_expect_q && !wb_got_q) ||
       (fill_issued_q && !fill_done_q) || write_busy_q || copy_wait_q;
 
+  always_comb begin
+    sweep_hold = '0;
+    if (kind_q == K_WB && (state_q == T_LOOKUP || state_q == T_RESULT)) begin
+      sweep_hold = agent_bit(info_q.agent);
+    end
+  end
+
   // transaction state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -484,13 +509,16 @@ module fau_home_table_txn
       end
       // agents reset since the lookup hold nothing, and the sweep skips a claimed way
       if (have_result_q && state_q != T_IDLE) rec_q.holders <= rec_q.holders & ~gone_mask;
-      if (state_q == T_VICTIM || state_q == T_VSEARCH) begin
+      // a reset owner stays recorded, because its write-back may still be on its way
+      if ((state_q == T_VICTIM || state_q == T_VSEARCH) &&
+          (victim_entry_q.state != HOME_SF_OWNED)) begin
         victim_entry_q.holders <= victim_entry_q.holders & ~gone_mask;
       end
 
       if (state_q == T_IDLE && start_evict) begin
         rec_q.holders <= start_evict_entry.holders & ~gone_mask;
-        rec_q.state   <= ((start_evict_entry.holders & ~gone_mask) == '0) ? HOME_SF_INVALID :
+        rec_q.state <= ((start_evict_entry.state != HOME_SF_OWNED) &&
+                        ((start_evict_entry.holders & ~gone_mask) == '0)) ? HOME_SF_INVALID :
             start_evict_entry.state;
         owner_q <= first_agent(start_evict_entry.holders);
         way_q <= start_evict_way;
@@ -541,49 +569,52 @@ module fau_home_table_txn
   // responses, write-backs and CompAck
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snoop_need_q   <= 1'b0;
-      snoop_wait_q   <= 1'b0;
-      snoop_hit_q    <= 1'b0;
-      snoop_kept_q   <= 1'b0;
-      fb_data_q      <= 1'b0;
-      read_need_q    <= 1'b0;
-      read_wait_q    <= 1'b0;
-      wb_expect_q    <= 1'b0;
-      wb_cancel_q    <= 1'b0;
-      wb_got_q       <= 1'b0;
-      wb_slot_q      <= '0;
-      wb_dirty_q     <= 1'b0;
-      own_got_q      <= 1'b0;
-      own_slot_q     <= '0;
-      own_dirty_q    <= 1'b0;
-      fill_issued_q  <= 1'b0;
-      fill_done_q    <= 1'b0;
-      fill_dropped_q <= 1'b0;
-      ack_got_q      <= 1'b0;
-      way_wait_q     <= 1'b0;
+      snoop_need_q    <= 1'b0;
+      snoop_wait_q    <= 1'b0;
+      snoop_hit_q     <= 1'b0;
+      snoop_kept_q    <= 1'b0;
+      fb_data_q       <= 1'b0;
+      read_need_q     <= 1'b0;
+      read_wait_q     <= 1'b0;
+      wb_expect_q     <= 1'b0;
+      wb_cancel_q     <= 1'b0;
+      wb_got_q        <= 1'b0;
+      wb_slot_q       <= '0;
+      wb_dirty_q      <= 1'b0;
+      own_got_q       <= 1'b0;
+      own_slot_q      <= '0;
+      own_dirty_q     <= 1'b0;
+      own_after_ack_q <= 1'b0;
+      fill_issued_q   <= 1'b0;
+      fill_done_q     <= 1'b0;
+      fill_dropped_q  <= 1'b0;
+      ack_got_q       <= 1'b0;
+      way_wait_q      <= 1'b0;
     end else begin
       if (state_q == T_IDLE && (start_req || start_wb || start_evict)) begin
-        snoop_need_q   <= 1'b0;
-        snoop_wait_q   <= 1'b0;
-        snoop_hit_q    <= 1'b0;
-        snoop_kept_q   <= 1'b0;
-        fb_data_q      <= 1'b0;
-        read_need_q    <= 1'b0;
-        read_wait_q    <= 1'b0;
-        wb_expect_q    <= 1'b0;
-        wb_cancel_q    <= 1'b0;
-        wb_got_q       <= start_wb;
-        wb_slot_q      <= start_wb_hdr.slot;
-        wb_dirty_q     <= start_wb_hdr.dirty;
-        own_got_q      <= 1'b0;
-        fill_issued_q  <= 1'b0;
-        fill_done_q    <= 1'b0;
-        fill_dropped_q <= 1'b0;
-        ack_got_q      <= 1'b0;
-        way_wait_q     <= 1'b0;
+        snoop_need_q    <= 1'b0;
+        snoop_wait_q    <= 1'b0;
+        snoop_hit_q     <= 1'b0;
+        snoop_kept_q    <= 1'b0;
+        fb_data_q       <= 1'b0;
+        read_need_q     <= 1'b0;
+        read_wait_q     <= 1'b0;
+        wb_expect_q     <= 1'b0;
+        wb_cancel_q     <= 1'b0;
+        wb_got_q        <= start_wb;
+        wb_slot_q       <= start_wb_hdr.slot;
+        wb_dirty_q      <= start_wb_hdr.dirty;
+        own_got_q       <= 1'b0;
+        own_after_ack_q <= 1'b0;
+        fill_issued_q   <= 1'b0;
+        fill_done_q     <= 1'b0;
+        fill_dropped_q  <= 1'b0;
+        ack_got_q       <= 1'b0;
+        way_wait_q      <= 1'b0;
         if (start_evict) begin
-          snoop_need_q <= (start_evict_entry.state != HOME_SF_INVALID) &&
-              ((start_evict_entry.holders & ~gone_mask) != '0);
+          snoop_need_q <= (start_evict_entry.state == HOME_SF_OWNED) ||
+              ((start_evict_entry.state == HOME_SF_SHARED) &&
+               ((start_evict_entry.holders & ~gone_mask) != '0));
         end
       end
 
@@ -605,11 +636,11 @@ module fau_home_table_txn
         snoop_wait_q <= 1'b0;
         snoop_hit_q  <= snoop_done.hit && !snoop_done.lost;
         snoop_kept_q <= snoop_done.kept;
+        // a miss of a reset owner waits for the write-back like any other miss, and the
+        // cancel below turns it into a memory read once no header of the owner is left
         if (owner_other) begin
           if (snoop_done.hit && !snoop_done.lost) fb_data_q <= 1'b1;
-          else if (snoop_done.lost || owner_dead) begin
-            if (!wb_got_q) read_need_q <= (kind_q == K_REQ) && req_live;
-          end else wb_expect_q <= 1'b1;
+          else wb_expect_q <= 1'b1;
         end
       end
 
@@ -640,9 +671,10 @@ module fau_home_table_txn
         wb_dirty_q <= wb_hdr.dirty;
       end
       if (wb_take && wb_keep) begin
-        own_got_q   <= 1'b1;
-        own_slot_q  <= wb_hdr.slot;
-        own_dirty_q <= wb_hdr.dirty;
+        own_got_q       <= 1'b1;
+        own_after_ack_q <= ack_got_q;
+        own_slot_q      <= wb_hdr.slot;
+        own_dirty_q     <= wb_hdr.dirty;
       end
 
       // fill and CompAck
@@ -693,8 +725,8 @@ module fau_home_table_txn
         copy_need_q    <= fb_data_q && owner_other;
         slot_write_q   <= wb_got_q && wb_dirty_q;
         slot_release_q <= wb_got_q && !wb_dirty_q;
-        own_write_q    <= own_got_q && own_dirty_q && !req_gone;
-        own_release_q  <= own_got_q && !(own_dirty_q && !req_gone);
+        own_write_q    <= own_got_q && own_dirty_q && own_apply;
+        own_release_q  <= own_got_q && !(own_dirty_q && own_apply);
         own_applied_q  <= own_got_q;
       end
 

@@ -74,6 +74,7 @@ module fau_home_top
   // agent state seen by every unit
   logic [HOME_AGENTS-1:0] ingress_agent_ready;
   logic [HOME_AGENTS-1:0] ingress_sweep_mask;
+  logic [HOME_AGENTS-1:0] table_sf_sweep_mask;
   logic                   sf_ingress_sweep_done_valid;
   logic [HOME_AGENTS-1:0] sf_ingress_sweep_done_mask;
   logic                   sf_regs_sweep_busy;
@@ -258,6 +259,7 @@ module fau_home_top
       .table_data_release_slot    (table_data_release_slot),
       .ingress_agent_ready        (ingress_agent_ready),
       .ingress_sweep_mask         (ingress_sweep_mask),
+      .table_sf_sweep_mask        (table_sf_sweep_mask),
       .table_regs_err_valid       (table_regs_err_valid),
       .table_regs_err             (table_regs_err),
       .table_regs_evict_event     (unit_regs_events.evict)
@@ -274,7 +276,7 @@ module fau_home_top
       .table_sf_update_valid      (table_sf_update_valid),
       .table_sf_update            (table_sf_update),
       .sf_table_update_ready      (sf_table_update_ready),
-      .ingress_sweep_mask         (ingress_sweep_mask),
+      .ingress_sweep_mask         (table_sf_sweep_mask),
       .sf_ingress_sweep_done_valid(sf_ingress_sweep_done_valid),
       .sf_ingress_sweep_done_mask (sf_ingress_sweep_done_mask),
       .sf_regs_sweep_busy         (sf_regs_sweep_busy),

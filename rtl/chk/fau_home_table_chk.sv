@@ -59,7 +59,12 @@ module fau_home_table_chk
     input logic                  wb1_valid_q,
     input logic                  wb_go,
     input logic                  lookup_direct_gnt,
-    input logic [HOME_LTE_W-1:0] lookup_direct_lte
+    input logic [HOME_LTE_W-1:0] lookup_direct_lte,
+
+    // agent reset
+    input logic [HOME_AGENTS-1:0] ingress_agent_ready,
+    input logic [HOME_AGENTS-1:0] table_sf_sweep_mask,
+    input logic [HOME_AGENTS-1:0] wb_held
 );
 
   localparam int unsigned WB_WAIT_LIMIT = 4096;
@@ -228,6 +233,11 @@ module fau_home_table_chk
     lookup_direct_gnt |-> !txn_busy[lookup_direct_lte] &&
       (start_req[lookup_direct_lte] || start_wb[lookup_direct_lte]));
 
+  // a write-back header of a reset agent is judged before the snoop filter drops the agent
+  a_sweep_after_headers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (table_sf_sweep_mask & wb_held & ~ingress_agent_ready) == '0);
+
   // verilator lint_on SYNCASYNCNET
 
 endmodule
@@ -283,5 +293,8 @@ bind fau_home_table fau_home_table_chk u_fau_home_table_chk (
     .wb1_valid_q                (wb1_valid_q),
     .wb_go                      (wb_go),
     .lookup_direct_gnt          (lookup_direct_gnt),
-    .lookup_direct_lte          (lookup_direct.lte)
+    .lookup_direct_lte          (lookup_direct.lte),
+    .ingress_agent_ready        (ingress_agent_ready),
+    .table_sf_sweep_mask        (table_sf_sweep_mask),
+    .wb_held                    (wb_held)
 );
