@@ -58,6 +58,31 @@ never depends on the valid of its own channel. Channels named ``*_done`` and
 ``*_result``, the release channels and the request buffer read port have no
 ready and are taken in the cycle they are valid.
 
+The external delays of the constraints leave no time for a path from an input
+port to an output port, and a path that crosses a unit boundary must fit in
+one cycle together with the logic on both sides. The boundaries below are
+therefore cut by a register.
+
+============================  ===========================================
+Signal                        Cut
+============================  ===========================================
+agent channel readies         ingress flops and ``home_ready`` only
+``data_ingress_wbuf_free``    counted from the write buffer's slot flops
+``table_data_wb_ready``       high while the table's header stage is
+                              empty
+``data_table_wb``             two-entry header queue in the data path
+``ingress_data_wb``           beats come from the ingress FIFO and hold
+``home_agent_fill_valid``     agent ready registered per fill slot from
+                              the port
+``home_agent_snp_valid``      agent ready registered from the port beside
+                              the snoop register
+============================  ===========================================
+
+The fill and snoop channels register the agent ready themselves because
+``ingress_agent_ready`` fans out to every unit and arrives too late for an
+output port. Both copies hold the ready of the cycle before, as
+``ingress_agent_ready`` does.
+
 The request buffer read port (``table_ingress_rb_rd_entry`` to
 ``ingress_table_rb_rd``) is combinational and reads the entry written by an
 earlier cycle.
@@ -65,12 +90,23 @@ earlier cycle.
 Requests and per-line queues
 ----------------------------
 
-Ingress accepts a request when a request buffer entry is free, the table can
-take it (``table_ingress_req_ready``), ``home_ready`` is high and the
-requesting agent is ready and not in ``ingress_sweep_mask``. A reserved
-opcode or a request from a not-ready agent is taken, logged and dropped. An
-accepted request is written to its buffer entry and passed to the table in the
-same cycle.
+Ingress takes requests and CompAcks into a two-entry skid queue each
+(``fau_home_ingress_skid``), and takes them whenever the queue has room and
+``home_ready`` is high. The agent's ready is recorded as the transfer is
+taken. A request leaves the queue, or passes straight from the channel when
+the queue is empty, once a request buffer entry is free, the table can take it
+(``table_ingress_req_ready``) and its agent is not in ``ingress_sweep_mask``.
+A request with a reserved opcode, or from an agent whose ready was low when it
+was taken, is logged and dropped. A request that leaves is written to its
+buffer entry and passed to the table in the same cycle. If its agent's ready
+falls while it waits in the queue, it is passed on with ``gone`` set, as a
+request in the buffer would be.
+
+A CompAck goes to the table in the cycle it is taken unless an older one
+waits. A CompAck whose agent's ready falls while it waits is dropped without a
+log entry, because the transaction of a reset requester completes without it.
+The error report of ingress takes one entry a cycle, a request ahead of a
+CompAck ahead of a write-back beat, and the others wait in their queues.
 
 The table compares the line with every active entry. On a hit the request is
 linked behind the tail of that entry's queue (a next pointer per request
@@ -206,6 +242,20 @@ reports ``snoop_table_done`` with ``hit``, ``kept`` and ``lost``. A target
 whose ready falls counts as answered with a miss, and ``lost`` is set if it
 had not answered a hit.
 
+Write-back intake
+-----------------
+
+Write-back beats are checked as they are taken from the channel, against the
+write-back open there, and wait with their result in a two-entry FIFO in
+ingress. A beat 0 whose agent's ready falls before its beat 1 is taken is
+abandoned at the channel. Beat 0 waits in a hold register until its beat 1
+reaches the head of the FIFO, and the two then go to the data path in
+consecutive transfers, so the data path only sees whole write-backs. While a
+write-back is open at the channel, the channel's ready also waits until the
+write buffer has a free line for it and for every write-back ahead of it in
+ingress (``data_ingress_wbuf_free``). A full write buffer therefore holds
+beat 1 at the channel.
+
 Data path
 ---------
 
@@ -215,6 +265,11 @@ write-back at its beat 0 and by the copy engine. The fill sender reads a fill
 command's source one beat per cycle and sends beat 0 and beat 1 in
 consecutive transfers. A command that finds the command queue empty is read
 in the cycle it arrives. If the agent's ready falls, the fill is dropped.
+
+A write-back's two beats are written to its slot, and the header goes into a
+two-entry queue for the table. Beat 1 waits only for room in that queue. The
+table takes a header only while its header stage is empty, one header every
+two cycles at most, which is the rate of two-beat write-backs.
 
 Memory interface
 ----------------

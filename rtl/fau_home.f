@@ -5,6 +5,7 @@ rtl/fau_reset_sync.sv
 rtl/fau_fifo.sv
 rtl/fau_rr_arb.sv
 rtl/fau_home_ready_ctrl.sv
+rtl/fau_home_ingress_skid.sv
 rtl/fau_home_ingress.sv
 rtl/fau_home_table_pick.sv
 rtl/fau_home_table_cam.sv

@@ -6,12 +6,13 @@ module fau_home_data
     input logic home_ready,
 
     // write-back intake
-    input  logic         ingress_data_wb_valid,
-    input  home_wb_t     ingress_data_wb,
-    output logic         data_ingress_wb_ready,
-    output logic         data_table_wb_valid,
-    output home_wb_hdr_t data_table_wb,
-    input  logic         table_data_wb_ready,
+    input  logic                         ingress_data_wb_valid,
+    input  home_wb_t                     ingress_data_wb,
+    output logic                         data_ingress_wb_ready,
+    output logic         [HOME_WBUF_W:0] data_ingress_wbuf_free,
+    output logic                         data_table_wb_valid,
+    output home_wb_hdr_t                 data_table_wb,
+    input  logic                         table_data_wb_ready,
 
     // fill buffer writers
     input  logic          snoop_data_beat_valid,
@@ -51,7 +52,8 @@ module fau_home_data
     output home_fill_t                   home_agent_fill,
     input  logic       [HOME_AGENTS-1:0] agent_home_fill_ready,
 
-    input logic [HOME_AGENTS-1:0] ingress_agent_ready
+    input logic [HOME_AGENTS-1:0] agent_home_ready,
+    input logic [HOME_AGENTS-1:0] ingress_sweep_mask
 );
 
   localparam int unsigned FB_DEPTH = 2 * HOME_LTE;
@@ -61,6 +63,7 @@ module fau_home_data
 
   localparam int unsigned COPY_DEPTH = 2;
   localparam int unsigned COPY_CNT_W = $clog2(COPY_DEPTH + 1);
+  localparam int unsigned HDR_DEPTH = 2;
 
   typedef struct packed {
     logic [HOME_LTE_W-1:0]  lte;
@@ -116,19 +119,16 @@ module fau_home_data
   logic                                  copy_alloc;
 
   // write-back intake
-  logic                                  wb_open_q;
   logic            [    HOME_WBUF_W-1:0] wb_slot_q;
   logic            [   HOME_AGENT_W-1:0] wb_agent_q;
   logic            [    HOME_LINE_W-1:0] wb_line_q;
   logic                                  wb_dirty_q;
-  logic                                  wb_abandon;
   logic                                  wb_can;
   logic                                  wb_gnt;
   logic                                  wb_take;
-  logic                                  wb_write;
   logic            [    HOME_WBUF_W-1:0] wb_write_slot;
-  logic                                  hdr_valid_q;
-  home_wb_hdr_t                          hdr_q;
+  logic                                  hdr_room;
+  home_wb_hdr_t                          hdr_push;
 
   // copy engine
   logic                                  copy_cmd_valid;
@@ -256,7 +256,8 @@ module fau_home_data
       .home_agent_fill_valid     (home_agent_fill_valid),
       .home_agent_fill           (home_agent_fill),
       .agent_home_fill_ready     (agent_home_fill_ready),
-      .ingress_agent_ready       (ingress_agent_ready)
+      .agent_home_ready          (agent_home_ready),
+      .ingress_sweep_mask        (ingress_sweep_mask)
   );
 
   // slot allocation, the copy engine first and the write-back intake from what is left
@@ -279,37 +280,36 @@ module fau_home_data
     end
   end
 
+  // free lines for the write-back channel's ready, counted from the slot flops only
+  always_comb begin
+    data_ingress_wbuf_free = '0;
+    for (int s = 0; s < HOME_WBUF_LINES; s++) begin
+      data_ingress_wbuf_free = data_ingress_wbuf_free + (HOME_WBUF_W + 1)'(!slot_busy_q[s]);
+    end
+  end
+
   // write-back intake
-  assign wb_abandon = wb_open_q && !ingress_agent_ready[wb_agent_q];
-  assign wb_can = home_ready && !wb_abandon && (ingress_data_wb.beat ?
-      (!wb_open_q || !hdr_valid_q || table_data_wb_ready) : (wb_open_q || (wb_free != '0)));
+  // Ingress passes beat 0 only once beat 1 has been taken from the channel, so an open
+  // write-back is always finished, even if its agent goes down meanwhile. Beat 1 waits for room
+  // in the header queue, which keeps the line table's ready out of this cycle.
+  assign wb_can = home_ready && (ingress_data_wb.beat ? hdr_room : (wb_free != '0));
   assign copy_wbuf_req = copy_write_valid;
   assign wb_gnt = !(copy_wbuf_req && wbuf_wr_prio_copy_q);
   assign data_ingress_wb_ready = wb_can && wb_gnt;
   assign wb_take = ingress_data_wb_valid && data_ingress_wb_ready;
 
-  // a beat 1 with no write-back open belongs to an abandoned one and is taken without a write
-  assign wb_write = wb_take && (!ingress_data_wb.beat || wb_open_q);
-  assign wb_write_slot = wb_open_q ? wb_slot_q : wb_pick;
+  assign wb_write_slot = ingress_data_wb.beat ? wb_slot_q : wb_pick;
   assign copy_wbuf_gnt = copy_wbuf_req && !(ingress_data_wb_valid && wb_can && !wbuf_wr_prio_copy_q);
 
-  assign wbuf_we = wb_write || copy_wbuf_gnt;
-  assign wbuf_waddr = wb_write ? {wb_write_slot, ingress_data_wb.beat} :
+  assign wbuf_we = wb_take || copy_wbuf_gnt;
+  assign wbuf_waddr = wb_take ? {wb_write_slot, ingress_data_wb.beat} :
       {copy_write_beat.slot, copy_write_beat.beat};
-  assign wbuf_wdata = wb_write ? ingress_data_wb.data : copy_write_beat.data;
+  assign wbuf_wdata = wb_take ? ingress_data_wb.data : copy_write_beat.data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) wbuf_wr_prio_copy_q <= 1'b0;
     else if (copy_wbuf_req && ingress_data_wb_valid && wb_can)
       wbuf_wr_prio_copy_q <= !wbuf_wr_prio_copy_q;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_open_q <= 1'b0;
-    end else if (wb_abandon || wb_take) begin
-      wb_open_q <= wb_take && !ingress_data_wb.beat;
-    end
   end
 
   always_ff @(posedge clk) begin
@@ -322,33 +322,34 @@ module fau_home_data
   end
 
   // header once both beats are in
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hdr_valid_q <= 1'b0;
-    end else if ((wb_write && ingress_data_wb.beat) || table_data_wb_ready) begin
-      hdr_valid_q <= wb_write && ingress_data_wb.beat;
-    end
-  end
+  assign hdr_push.slot  = wb_slot_q;
+  assign hdr_push.agent = wb_agent_q;
+  assign hdr_push.line  = wb_line_q;
+  assign hdr_push.dirty = wb_dirty_q;
 
-  always_ff @(posedge clk) begin
-    if (wb_write && ingress_data_wb.beat) begin
-      hdr_q.slot  <= wb_slot_q;
-      hdr_q.agent <= wb_agent_q;
-      hdr_q.line  <= wb_line_q;
-      hdr_q.dirty <= wb_dirty_q;
-    end
-  end
-
-  assign data_table_wb_valid = hdr_valid_q;
-  assign data_table_wb       = hdr_q;
+  fau_fifo #(
+      .DEPTH(HDR_DEPTH),
+      .WIDTH($bits(home_wb_hdr_t))
+  ) u_hdr_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(wb_take && ingress_data_wb.beat),
+      .push_ready(hdr_room),
+      .push_data (hdr_push),
+      .pop_valid (data_table_wb_valid),
+      .pop_ready (table_data_wb_ready),
+      .pop_data  (data_table_wb),
+      // verilator lint_off PINCONNECTEMPTY
+      .count     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
 
   // slot ownership
   always_comb begin
     slot_set   = '0;
     slot_clear = '0;
     if (copy_alloc) slot_set[copy_pick] = 1'b1;
-    if (wb_write && !ingress_data_wb.beat && !wb_open_q) slot_set[wb_pick] = 1'b1;
-    if (wb_abandon) slot_clear[wb_slot_q] = 1'b1;
+    if (wb_take && !ingress_data_wb.beat) slot_set[wb_pick] = 1'b1;
     if (table_data_release_valid) slot_clear[table_data_release_slot] = 1'b1;
     if (mem_data_wbuf_release_valid) slot_clear[mem_data_wbuf_release_slot] = 1'b1;
   end

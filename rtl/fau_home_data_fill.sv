@@ -30,7 +30,8 @@ module fau_home_data_fill
     output home_fill_t                   home_agent_fill,
     input  logic       [HOME_AGENTS-1:0] agent_home_fill_ready,
 
-    input logic [HOME_AGENTS-1:0] ingress_agent_ready
+    input logic [HOME_AGENTS-1:0] agent_home_ready,
+    input logic [HOME_AGENTS-1:0] ingress_sweep_mask
 );
 
   localparam int unsigned SLOT_W = $clog2(SLOTS);
@@ -74,7 +75,8 @@ module fau_home_data_fill
   logic           [HOME_BEAT_W-1:0]                  capture_data;
 
   // sender
-  logic           [      SLOTS-1:0]                  slot_live;
+  logic           [      SLOTS-1:0]                  slot_live_q;
+  logic           [HOME_AGENTS-1:0]                  agent_open;
   logic           [      SLOTS-1:0]                  beat0_ready;
   logic           [      SLOTS-1:0]                  beat0_gnt;
   logic                                              beat1_found;
@@ -113,11 +115,10 @@ module fau_home_data_fill
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       slot_free[s]    = (slot_state_q[s] == FILL_FREE);
-      slot_live[s]    = ingress_agent_ready[slot_cmd_q[s].agent];
       slot_waiting[s] = (slot_state_q[s] == FILL_LOAD) || (slot_state_q[s] == FILL_BEAT0);
     end
     for (int s = 0; s < SLOTS; s++) begin
-      beat0_ready[s] = (slot_state_q[s] == FILL_BEAT0) && slot_live[s];
+      beat0_ready[s] = (slot_state_q[s] == FILL_BEAT0) && slot_live_q[s] && !slot_dropped_q[s];
       for (int t = 0; t < SLOTS; t++) begin
         if (older_q[t][s] && slot_waiting[t] && (slot_cmd_q[t].agent == slot_cmd_q[s].agent)) begin
           beat0_ready[s] = 1'b0;
@@ -170,6 +171,25 @@ module fau_home_data_fill
     end
   end
 
+  // The agent ready of each slot is registered from the port here instead of being looked up
+  // in the registered copy of ingress, because that copy fans out to every unit and is too slow
+  // for the fill channel. Both give the ready of the cycle before.
+  // An agent still in the sweep mask has been reset since any fill now waiting here was
+  // decided, because the table decides no fill for such an agent, so its fills are dropped too.
+  // This catches a fill that waited in a queue through a short agent reset.
+  assign agent_open = agent_home_ready & ~ingress_sweep_mask;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_live_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_live_q[s] <= (cmd_pop && (free_slot == SLOT_W'(s))) ? agent_open[cmd.agent] :
+            agent_open[slot_cmd_q[s].agent];
+      end
+    end
+  end
+
   assign capture_data = capture_wbuf_q ? wbuf_fill_rdata : fb_fill_rdata;
 
   always_ff @(posedge clk) begin
@@ -211,7 +231,7 @@ module fau_home_data_fill
     end
   end
 
-  assign home_agent_fill_valid = home_ready && send_found && slot_live[send_slot];
+  assign home_agent_fill_valid = home_ready && send_found && slot_live_q[send_slot];
   assign home_agent_fill.agent = slot_cmd_q[send_slot].agent;
   assign home_agent_fill.trk = slot_cmd_q[send_slot].trk;
   assign home_agent_fill.beat = send_beat;
@@ -248,10 +268,11 @@ module fau_home_data_fill
           end
         end
         FILL_LOAD: begin
+          if (!slot_live_q[s]) slot_dropped_d[s] = 1'b1;
           if (rd_take && loading_q && (load_slot_q == SLOT_W'(s))) slot_state_d[s] = FILL_BEAT0;
         end
         FILL_BEAT0, FILL_BEAT1: begin
-          if (!slot_live[s]) begin
+          if (!slot_live_q[s] || slot_dropped_q[s]) begin
             slot_state_d[s]   = FILL_DONE;
             slot_dropped_d[s] = 1'b1;
           end else if (fill_take && (send_slot == SLOT_W'(s))) begin
@@ -263,7 +284,8 @@ module fau_home_data_fill
         end
         default: slot_state_d[s] = FILL_FREE;
       endcase
-      slot_update[s] = (slot_state_d[s] != slot_state_q[s]);
+      slot_update[s] = (slot_state_d[s] != slot_state_q[s]) ||
+          (slot_dropped_d[s] != slot_dropped_q[s]);
     end
   end
 

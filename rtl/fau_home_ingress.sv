@@ -27,6 +27,9 @@ module fau_home_ingress
     output logic                           ingress_data_wb_valid,
     output home_wb_t                       ingress_data_wb,
     input  logic                           data_ingress_wb_ready,
+    input  logic                           data_table_wb_valid,
+    input  logic                           table_data_wb_ready,
+    input  logic         [  HOME_WBUF_W:0] data_ingress_wbuf_free,
     output logic         [HOME_AGENTS-1:0] ingress_agent_ready,
     output logic         [HOME_AGENTS-1:0] ingress_sweep_mask,
     input  logic                           sf_ingress_sweep_done_valid,
@@ -36,71 +39,155 @@ module fau_home_ingress
     output logic                           ingress_regs_req_event
 );
 
+  localparam int unsigned WB_DEPTH = 2;
+  localparam int unsigned WB_FLIGHT = 2;
+
+  typedef struct packed {
+    home_wb_t  wb;
+    logic      bad;
+    home_err_e code;
+  } wb_beat_t;
+
   // request checks and buffer
-  logic                        req_agent_live;
-  logic                        req_reserved;
-  logic                        req_bad;
-  logic                        req_err;
-  logic                        req_accept;
-  logic                        req_take_ready;
-  home_err_e                   req_code;
-  home_rb_t                    rb_q           [HOME_REQS];
-  logic      [  HOME_REQS-1:0] rb_gone_q;
-  logic      [  HOME_REQS-1:0] free_q;
-  logic      [  HOME_REQS-1:0] free_set;
-  logic      [  HOME_REQS-1:0] free_clr;
-  logic                        alloc_found;
-  logic      [ HOME_REQ_W-1:0] alloc_entry;
+  logic                         req_room;
+  logic                         req_take;
+  logic                         req_valid;
+  logic                         req_waiting;
+  logic      [HOME_AGENT_W-1:0] req_wait_agent;
+  logic      [ HOME_AGENTS-1:0] agent_open;
+  logic                         req_in_ok;
+  logic                         req_wait_ok;
+  logic                         req_wait_live;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the opcode of the waiting request is needed early
+  home_req_t                    req_wait;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                         req_pass;
+  home_req_t                    req;
+  logic                         req_live;
+  logic                         req_gone;
+  logic                         req_done;
+  logic                         req_reserved;
+  logic                         req_bad;
+  logic                         req_err;
+  logic                         req_accept;
+  logic                         req_take_ready;
+  home_err_e                    req_code;
+  home_rb_t                     rb_q           [HOME_REQS];
+  logic      [   HOME_REQS-1:0] rb_gone_q;
+  logic      [   HOME_REQS-1:0] free_q;
+  logic      [   HOME_REQS-1:0] free_set;
+  logic      [   HOME_REQS-1:0] free_clr;
+  logic                         alloc_found;
+  logic      [  HOME_REQ_W-1:0] alloc_entry;
 
   // CompAck
-  logic                        ack_agent_live;
-  logic                        ack_err;
-  logic                        ack_err_grant;
+  logic                         ack_room;
+  logic                         ack_take;
+  logic                         ack_valid;
+  home_ack_t                    ack;
+  logic                         ack_live;
+  logic                         ack_gone;
+  logic                         ack_done;
+  logic                         ack_err;
 
-  // write-back beats
-  logic                        wb_agent_live;
-  logic                        wb_bad;
-  logic                        wb_err;
-  logic                        wb_err_grant;
-  logic                        wb_take;
-  logic                        wb_take_beat0;
-  logic                        wb_take_beat1;
-  logic                        wb_match;
-  home_err_e                   wb_code;
-  logic                        hold_valid_q;
-  home_wb_t                    hold_q;
-  logic                        beat1_valid_q;
-  home_wb_t                    beat1_q;
-  logic                        hold_abandon;
-  logic                        await_beat1;
-  logic                        hold_send;
-  logic                        hold_free;
-  logic                        beat1_sent;
+  // write-back beats, judged at the channel and queued
+  logic                         wb_room;
+  logic                         wb_take;
+  logic                         wb_agent_live;
+  logic                         wb_match;
+  logic                         wb_bad;
+  home_err_e                    wb_code;
+  logic                         open_q;
+  logic      [HOME_AGENT_W-1:0] open_agent_q;
+  logic      [ HOME_LINE_W-1:0] open_line_q;
+  logic                         open_abandon;
+  logic                         open_await;
+  logic      [   HOME_WBUF_W:0] wb_need_q;
+  logic                         wb_need_up;
+  logic                         wb_need_down;
+  logic                         wb_out_beat0;
+  logic                         wb_short;
+  logic      [             1:0] wb_flight_q;
+  logic                         wb_flight_up;
+  logic                         wb_flight_down;
+  wb_beat_t                     wb_in;
+  logic                         wb_valid;
+  wb_beat_t                     wb_head;
+  logic                         wb_pop;
+  logic                         wb_err;
+  logic                         wb_hold;
+  logic                         hold_send;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the bound checker
+  logic                         hold_valid_q;
+  // verilator lint_on UNUSEDSIGNAL
+  home_wb_t                     hold_q;
+  logic                         beat1_valid_q;
+  home_wb_t                     beat1_q;
+  logic                         beat1_sent;
 
   // agent ready and sweep
-  logic      [HOME_AGENTS-1:0] agent_ready_q;
-  logic      [HOME_AGENTS-1:0] sweep_mask_q;
-  logic      [HOME_AGENTS-1:0] refall_q;
-  logic      [HOME_AGENTS-1:0] agent_fell;
-  logic      [HOME_AGENTS-1:0] sweep_clear;
+  logic      [ HOME_AGENTS-1:0] agent_ready_q;
+  logic      [ HOME_AGENTS-1:0] sweep_mask_q;
+  logic      [ HOME_AGENTS-1:0] refall_q;
+  logic      [ HOME_AGENTS-1:0] agent_fell;
+  logic      [ HOME_AGENTS-1:0] sweep_clear;
 
   // error report
-  logic                        err_valid_q;
-  home_err_t                   err_q;
-  home_err_t                   err_next;
+  logic                         err_valid_q;
+  home_err_t                    err_q;
+  home_err_t                    err_next;
 
-  // request checks
-  assign req_agent_live = agent_home_ready[agent_home_req.agent];
-  assign req_reserved = agent_home_req.op[1];
-  assign req_bad = !req_agent_live || req_reserved;
-  assign req_code = !req_agent_live ? HOME_ERR_NOT_READY : HOME_ERR_OPCODE;
-  assign req_take_ready = !ingress_sweep_mask[agent_home_req.agent] && alloc_found &&
-      table_ingress_req_ready;
+  // The channel readies come from flops only, because a ready that waited for the checks,
+  // the table or the data path would run from the input ports to the output ports in the same
+  // cycle. Requests and CompAcks are decided straight from the channel when nothing waits.
+  assign home_agent_req_ready = home_ready && req_room;
+  assign home_agent_ack_ready = home_ready && ack_room;
+  assign home_agent_wb_ready  = home_ready && wb_room && !(open_q && wb_short);
+  assign req_take             = agent_home_req_valid && home_agent_req_ready;
+  assign ack_take             = agent_home_ack_valid && home_agent_ack_ready;
+  assign wb_take              = agent_home_wb_valid && home_agent_wb_ready;
+
+  // requests
+  fau_home_ingress_skid #(
+      .WIDTH($bits(home_req_t))
+  ) u_req_skid (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_room       (req_room),
+      .in_take       (req_take),
+      .in_data       (agent_home_req),
+      .in_agent      (agent_home_req.agent),
+      .in_live       (agent_home_ready[agent_home_req.agent]),
+      .out_valid     (req_valid),
+      .out_waiting   (req_waiting),
+      .out_wait_agent(req_wait_agent),
+      .out_wait_live (req_wait_live),
+      .out_wait_data (req_wait),
+      .out_data      (req),
+      .out_live      (req_live),
+      .out_gone      (req_gone),
+      .out_done      (req_done),
+      .agent_fell    (agent_fell)
+  );
 
   // errors take the single report slot in the order request, CompAck, write-back
-  assign home_agent_req_ready = home_ready && (req_bad || req_take_ready);
-  assign req_err = agent_home_req_valid && home_ready && req_bad;
-  assign req_accept = agent_home_req_valid && home_ready && !req_bad && req_take_ready;
+  assign req_reserved = req.op[1];
+  assign req_bad = !req_live || req_reserved;
+  assign req_code = !req_live ? HOME_ERR_NOT_READY : HOME_ERR_OPCODE;
+  assign req_err = req_valid && home_ready && req_bad;
+
+  // A request taken now is checked with the channel's agent directly and a waiting one from
+  // the skid's flops, and the two are joined last, because this decision reaches the table's
+  // search in the same cycle.
+  assign agent_open = agent_home_ready & ~sweep_mask_q;
+  assign req_in_ok = agent_open[agent_home_req.agent] && !agent_home_req.op[1];
+  assign req_wait_ok = req_wait_live && !req_wait.op[1] && !sweep_mask_q[req_wait_agent];
+  assign req_pass = req_waiting ? req_wait_ok : (req_take && req_in_ok);
+  assign req_take_ready = alloc_found && table_ingress_req_ready;
+  assign req_accept = req_pass && home_ready && req_take_ready;
+  assign req_done = req_err || req_accept;
 
   // free entry pick, lowest index first by a tree of pairs
   for (genvar level = 0; level < HOME_REQ_W; level++) begin : g_pick
@@ -133,12 +220,12 @@ module fau_home_ingress
     else if (table_ingress_rb_free_valid || req_accept) free_q <= (free_q & ~free_clr) | free_set;
   end
 
-  // request buffer
+  // request buffer, written whenever a request waits because the entry picked is free anyway
   always_ff @(posedge clk) begin
-    if (req_accept) begin
-      rb_q[alloc_entry].agent <= agent_home_req.agent;
-      rb_q[alloc_entry].trk   <= agent_home_req.trk;
-      rb_q[alloc_entry].op    <= agent_home_req.op;
+    if (req_valid && alloc_found) begin
+      rb_q[alloc_entry].agent <= req.agent;
+      rb_q[alloc_entry].trk   <= req.trk;
+      rb_q[alloc_entry].op    <= req.op;
     end
   end
 
@@ -149,7 +236,7 @@ module fau_home_ingress
       for (int e = 0; e < HOME_REQS; e++) rb_gone_q[e] <= 1'b0;
     end else begin
       for (int e = 0; e < HOME_REQS; e++) begin
-        if (req_accept && (alloc_entry == HOME_REQ_W'(e))) rb_gone_q[e] <= 1'b0;
+        if (req_valid && alloc_found && (alloc_entry == HOME_REQ_W'(e))) rb_gone_q[e] <= req_gone;
         else if (agent_fell[rb_q[e].agent]) rb_gone_q[e] <= 1'b1;
       end
     end
@@ -162,66 +249,141 @@ module fau_home_ingress
 
   assign ingress_table_req_valid = req_accept;
   assign ingress_table_req.entry = alloc_entry;
-  assign ingress_table_req.req.agent = agent_home_req.agent;
-  assign ingress_table_req.req.trk = agent_home_req.trk;
-  assign ingress_table_req.req.op = agent_home_req.op;
-  assign ingress_table_req.req.gone = 1'b0;
-  assign ingress_table_req.line = agent_home_req.line;
+  assign ingress_table_req.req.agent = req.agent;
+  assign ingress_table_req.req.trk = req.trk;
+  assign ingress_table_req.req.op = req.op;
+  assign ingress_table_req.req.gone = req_gone;
+  assign ingress_table_req.line = req.line;
   assign ingress_regs_req_event = req_accept;
 
   // CompAck
-  assign ack_agent_live = agent_home_ready[agent_home_ack.agent];
-  assign ack_err_grant = !req_err;
-  assign home_agent_ack_ready          = home_ready &&
-      (ack_agent_live ? table_ingress_ack_ready : ack_err_grant);
-  assign ack_err = agent_home_ack_valid && home_ready && !ack_agent_live && ack_err_grant;
-  assign ingress_table_ack_valid = agent_home_ack_valid && home_ready && ack_agent_live;
-  assign ingress_table_ack = agent_home_ack;
+  fau_home_ingress_skid #(
+      .WIDTH($bits(home_ack_t))
+  ) u_ack_skid (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_room       (ack_room),
+      .in_take       (ack_take),
+      .in_data       (agent_home_ack),
+      .in_agent      (agent_home_ack.agent),
+      .in_live       (agent_home_ready[agent_home_ack.agent]),
+      .out_valid     (ack_valid),
+      // verilator lint_off PINCONNECTEMPTY
+      .out_waiting   (),
+      .out_wait_agent(),
+      .out_wait_live (),
+      .out_wait_data (),
+      // verilator lint_on PINCONNECTEMPTY
+      .out_data      (ack),
+      .out_live      (ack_live),
+      .out_gone      (ack_gone),
+      .out_done      (ack_done),
+      .agent_fell    (agent_fell)
+  );
+
+  // a CompAck whose agent went down while it waited here is owed to no transaction any more
+  assign ack_err = ack_valid && home_ready && !ack_live && !req_err;
+  assign ingress_table_ack_valid = ack_valid && home_ready && ack_live && !ack_gone;
+  assign ingress_table_ack = ack;
+  assign ack_done = ack_err || (ack_valid && home_ready && ack_live &&
+      (ack_gone || table_ingress_ack_ready));
 
   // write-back beats
-  // beat 0 waits here until its beat 1 passes the checks, and beat 1 is taken
-  // only in a cycle where the data path takes beat 0. This keeps half
-  // write-backs out of the data path and leaves the write buffer as the only
-  // place where taken write-backs wait.
-  assign hold_abandon = hold_valid_q && !agent_home_ready[hold_q.agent];
-  assign await_beat1 = hold_valid_q && !hold_abandon;
-  assign hold_free = !hold_valid_q || hold_abandon;
-  assign beat1_sent = beat1_valid_q && data_ingress_wb_ready;
+  // Beats are judged against the write-back open at the channel, so that a beat 0 whose agent
+  // goes down before its beat 1 arrives is abandoned there, and a write-back whose two beats
+  // were both taken is always passed on. Beat 0 waits in the hold until its beat 1 reaches the
+  // head of the queue, which keeps half write-backs out of the data path.
+  assign open_abandon = open_q && !agent_home_ready[open_agent_q];
+  assign open_await = open_q && !open_abandon;
 
   assign wb_agent_live = agent_home_ready[agent_home_wb.agent];
-  assign wb_match = await_beat1 && (agent_home_wb.agent == hold_q.agent) &&
-      (agent_home_wb.line == hold_q.line);
-  assign wb_bad = !wb_agent_live || (agent_home_wb.beat ? !wb_match : await_beat1);
+  assign wb_match = open_await && (agent_home_wb.agent == open_agent_q) &&
+      (agent_home_wb.line == open_line_q);
+  assign wb_bad = !wb_agent_live || (agent_home_wb.beat ? !wb_match : open_await);
   assign wb_code = !wb_agent_live ? HOME_ERR_NOT_READY : HOME_ERR_WB_BEAT;
-  assign wb_err_grant = !req_err && !(agent_home_ack_valid && home_ready && !ack_agent_live);
 
-  assign hold_send = agent_home_wb_valid && home_ready && agent_home_wb.beat && !wb_bad &&
-      !beat1_valid_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) open_q <= 1'b0;
+    else if ((wb_take && !wb_bad) || open_abandon)
+      open_q <= wb_take && !wb_bad && !agent_home_wb.beat;
+  end
 
-  assign home_agent_wb_ready = home_ready &&
-      (wb_bad ? wb_err_grant : (agent_home_wb.beat ? (!beat1_valid_q && data_ingress_wb_ready) :
-                                                     hold_free));
-  assign wb_take = agent_home_wb_valid && home_agent_wb_ready;
-  assign wb_err = wb_take && wb_bad;
-  assign wb_take_beat0 = wb_take && !wb_bad && !agent_home_wb.beat;
-  assign wb_take_beat1 = wb_take && !wb_bad && agent_home_wb.beat;
+  always_ff @(posedge clk) begin
+    if (wb_take && !wb_bad && !agent_home_wb.beat) begin
+      open_agent_q <= agent_home_wb.agent;
+      open_line_q  <= agent_home_wb.line;
+    end
+  end
+
+  // While a write-back is open, the channel waits until the write buffer has a line for it and
+  // for every write-back ahead of it in ingress, so that a full buffer holds back beat 1. It
+  // also waits while two whole write-backs have not reached the line table yet. A write-back
+  // is judged against the transaction active when its header arrives there, so it must not
+  // queue long after its agent could have been reset.
+  assign wb_need_up = wb_take && !wb_bad && !agent_home_wb.beat;
+  assign wb_out_beat0 = ingress_data_wb_valid && data_ingress_wb_ready && !ingress_data_wb.beat;
+  assign wb_need_down = open_abandon || wb_out_beat0;
+  assign wb_flight_up = wb_take && !wb_bad && agent_home_wb.beat;
+  assign wb_flight_down = data_table_wb_valid && table_data_wb_ready;
+  assign wb_short = (wb_need_q > data_ingress_wbuf_free) || (32'(wb_flight_q) >= WB_FLIGHT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wb_flight_q <= '0;
+    else if (wb_flight_up != wb_flight_down)
+      wb_flight_q <= wb_flight_up ? wb_flight_q + 2'd1 : wb_flight_q - 2'd1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wb_need_q <= '0;
+    else if (wb_need_up || wb_need_down)
+      wb_need_q <= wb_need_q + (HOME_WBUF_W + 1)'(wb_need_up) - (HOME_WBUF_W + 1)'(open_abandon) -
+          (HOME_WBUF_W + 1)'(wb_out_beat0);
+  end
+
+  assign wb_in.wb   = agent_home_wb;
+  assign wb_in.bad  = wb_bad;
+  assign wb_in.code = wb_code;
+
+  fau_fifo #(
+      .DEPTH(WB_DEPTH),
+      .WIDTH($bits(wb_beat_t))
+  ) u_wb_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(wb_take),
+      .push_ready(wb_room),
+      .push_data (wb_in),
+      .pop_valid (wb_valid),
+      .pop_ready (wb_pop),
+      .pop_data  (wb_head),
+      // verilator lint_off PINCONNECTEMPTY
+      .count     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // a good beat 0 replaces a hold whose write-back was abandoned at the channel
+  assign wb_err = wb_valid && wb_head.bad && !req_err && !ack_err;
+  assign wb_hold = wb_valid && !wb_head.bad && !wb_head.wb.beat;
+  assign hold_send = wb_valid && !wb_head.bad && wb_head.wb.beat && !beat1_valid_q;
+  assign wb_pop = wb_err || wb_hold || (hold_send && data_ingress_wb_ready);
+  assign beat1_sent = beat1_valid_q && data_ingress_wb_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid_q  <= 1'b0;
       beat1_valid_q <= 1'b0;
     end else begin
-      if (wb_take_beat0) hold_valid_q <= 1'b1;
-      else if (hold_abandon || wb_take_beat1) hold_valid_q <= 1'b0;
+      if (wb_hold) hold_valid_q <= 1'b1;
+      else if (hold_send && data_ingress_wb_ready) hold_valid_q <= 1'b0;
 
-      if (wb_take_beat1) beat1_valid_q <= 1'b1;
+      if (hold_send && data_ingress_wb_ready) beat1_valid_q <= 1'b1;
       else if (beat1_sent) beat1_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (wb_take_beat0) hold_q <= agent_home_wb;
-    if (wb_take_beat1) beat1_q <= agent_home_wb;
+    if (wb_hold) hold_q <= wb_head.wb;
+    if (hold_send && data_ingress_wb_ready) beat1_q <= wb_head.wb;
   end
 
   assign ingress_data_wb_valid = beat1_valid_q || hold_send;
@@ -253,17 +415,17 @@ module fau_home_ingress
     err_next = '0;
     if (req_err) begin
       err_next.code  = req_code;
-      err_next.agent = agent_home_req.agent;
-      err_next.aux   = 8'(agent_home_req.trk);
-      err_next.line  = agent_home_req.line;
+      err_next.agent = req.agent;
+      err_next.aux   = 8'(req.trk);
+      err_next.line  = req.line;
     end else if (ack_err) begin
       err_next.code  = HOME_ERR_NOT_READY;
-      err_next.agent = agent_home_ack.agent;
-      err_next.line  = agent_home_ack.line;
+      err_next.agent = ack.agent;
+      err_next.line  = ack.line;
     end else if (wb_err) begin
-      err_next.code  = wb_code;
-      err_next.agent = agent_home_wb.agent;
-      err_next.line  = agent_home_wb.line;
+      err_next.code  = wb_head.code;
+      err_next.agent = wb_head.wb.agent;
+      err_next.line  = wb_head.wb.line;
     end
   end
 

@@ -27,6 +27,7 @@ module fau_home_snoop
     output home_fb_beat_t snoop_data_beat,
     input  logic          data_snoop_beat_ready,
 
+    input logic [HOME_AGENTS-1:0] agent_home_ready,
     input logic [HOME_AGENTS-1:0] ingress_agent_ready,
 
     output logic      snoop_regs_err_valid,
@@ -64,6 +65,7 @@ module fau_home_snoop
   logic                                                  agent_found;
   logic             [ HOME_AGENT_W-1:0]                  agent_pick;
   logic                                                  snp_valid_q;
+  logic                                                  snp_live_q;
   home_snp_t                                             snp_q;
   logic             [   HOME_LTE_W-1:0]                  snp_lte;
   logic                                                  snp_take;
@@ -188,13 +190,17 @@ module fau_home_snoop
     end
   end
 
-  // a snoop is shown for one cycle and stays pending if it is not taken
+  // A snoop is shown for one cycle and stays pending if it is not taken. Its agent's ready is
+  // registered from the port beside it, because the registered copy of ingress fans out to
+  // every unit and is too slow for the snoop channel. Both give the ready of the cycle before.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snp_valid_q   <= 1'b0;
+      snp_live_q    <= 1'b0;
       snoop_event_q <= 1'b0;
     end else begin
       snp_valid_q   <= agent_found;
+      snp_live_q    <= agent_home_ready[agent_pick];
       snoop_event_q <= snp_take;
     end
   end
@@ -208,7 +214,7 @@ module fau_home_snoop
     end
   end
 
-  assign home_agent_snp_valid   = snp_valid_q && home_ready && ingress_agent_ready[snp_q.agent];
+  assign home_agent_snp_valid   = snp_valid_q && home_ready && snp_live_q;
   assign home_agent_snp         = snp_q;
   assign snp_take               = home_agent_snp_valid && agent_home_snp_ready[snp_q.agent];
   assign snoop_regs_snoop_event = snoop_event_q;

@@ -331,7 +331,7 @@ module fau_home_table
       .lte_line   (line_q),
       .search_load(data_table_wb_valid && table_data_wb_ready),
       .search_line(data_table_wb.line),
-      .search_hold(wb1_valid_q && !wb_go),
+      .search_hold(wb1_valid_q),
       .alloc_valid(alloc_rec_valid_q),
       .alloc_lte  (alloc_rec_lte_q),
       .alloc_line (alloc_rec_line_q),
@@ -404,7 +404,8 @@ module fau_home_table
   assign wb_err = wb_drop && ingress_agent_ready[wb1_q.agent] && !ingress_sweep_mask[wb1_q.agent];
   assign wb_go = (wb_matched && (wb_hold == '0) && (wb_joined || !ack_err)) || alloc_wb;
   assign wb_take = wb1_valid_q && wb_go;
-  assign table_data_wb_ready = run_q && (!wb1_valid_q || wb_go);
+  // the header ready is a flop, because the judgement above is too late to reach the data path
+  assign table_data_wb_ready = run_q && !wb1_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

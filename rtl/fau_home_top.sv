@@ -10,9 +10,9 @@ module fau_home_top
     output logic      home_agent_req_ready,
 
     // fill channel, one ready per agent queue of the fabric
-    output logic                   home_agent_fill_valid,
-    output home_fill_t             home_agent_fill,
-    input  logic [HOME_AGENTS-1:0] agent_home_fill_ready,
+    output logic                         home_agent_fill_valid,
+    output home_fill_t                   home_agent_fill,
+    input  logic       [HOME_AGENTS-1:0] agent_home_fill_ready,
 
     // CompAck channel
     input  logic      agent_home_ack_valid,
@@ -25,9 +25,9 @@ module fau_home_top
     output logic     home_agent_wb_ready,
 
     // snoop channel, one ready per agent queue of the fabric
-    output logic                   home_agent_snp_valid,
-    output home_snp_t              home_agent_snp,
-    input  logic [HOME_AGENTS-1:0] agent_home_snp_ready,
+    output logic                        home_agent_snp_valid,
+    output home_snp_t                   home_agent_snp,
+    input  logic      [HOME_AGENTS-1:0] agent_home_snp_ready,
 
     // snoop response channel
     input  logic         agent_home_snprsp_valid,
@@ -69,100 +69,101 @@ module fau_home_top
     output logic home_ready
 );
 
-  logic                   rst_sync_n;
+  logic                                  rst_sync_n;
 
   // agent state seen by every unit
-  logic [HOME_AGENTS-1:0] ingress_agent_ready;
-  logic [HOME_AGENTS-1:0] ingress_sweep_mask;
-  logic                   sf_ingress_sweep_done_valid;
-  logic [HOME_AGENTS-1:0] sf_ingress_sweep_done_mask;
-  logic                   sf_regs_sweep_busy;
-  logic                   sf_regs_init_done;
+  logic                [HOME_AGENTS-1:0] ingress_agent_ready;
+  logic                [HOME_AGENTS-1:0] ingress_sweep_mask;
+  logic                                  sf_ingress_sweep_done_valid;
+  logic                [HOME_AGENTS-1:0] sf_ingress_sweep_done_mask;
+  logic                                  sf_regs_sweep_busy;
+  logic                                  sf_regs_init_done;
 
   // ingress and table
-  logic                   ingress_table_req_valid;
-  home_newreq_t           ingress_table_req;
-  logic                   table_ingress_req_ready;
-  logic [ HOME_REQ_W-1:0] table_ingress_rb_rd_entry;
-  home_rb_t               ingress_table_rb_rd;
-  logic                   table_ingress_rb_free_valid;
-  logic [ HOME_REQ_W-1:0] table_ingress_rb_free_entry;
-  logic                   ingress_table_ack_valid;
-  home_ack_t              ingress_table_ack;
-  logic                   table_ingress_ack_ready;
+  logic                                  ingress_table_req_valid;
+  home_newreq_t                          ingress_table_req;
+  logic                                  table_ingress_req_ready;
+  logic                [ HOME_REQ_W-1:0] table_ingress_rb_rd_entry;
+  home_rb_t                              ingress_table_rb_rd;
+  logic                                  table_ingress_rb_free_valid;
+  logic                [ HOME_REQ_W-1:0] table_ingress_rb_free_entry;
+  logic                                  ingress_table_ack_valid;
+  home_ack_t                             ingress_table_ack;
+  logic                                  table_ingress_ack_ready;
 
   // write-back intake
-  logic                   ingress_data_wb_valid;
-  home_wb_t               ingress_data_wb;
-  logic                   data_ingress_wb_ready;
-  logic                   data_table_wb_valid;
-  home_wb_hdr_t           data_table_wb;
-  logic                   table_data_wb_ready;
+  logic                                  ingress_data_wb_valid;
+  home_wb_t                              ingress_data_wb;
+  logic                                  data_ingress_wb_ready;
+  logic                [  HOME_WBUF_W:0] data_ingress_wbuf_free;
+  logic                                  data_table_wb_valid;
+  home_wb_hdr_t                          data_table_wb;
+  logic                                  table_data_wb_ready;
 
   // table and snoop filter
-  logic                   table_sf_lookup_valid;
-  home_sf_lookup_t        table_sf_lookup;
-  logic                   sf_table_lookup_ready;
-  logic                   sf_table_result_valid;
-  home_sf_result_t        sf_table_result;
-  logic                   table_sf_update_valid;
-  home_sf_update_t        table_sf_update;
-  logic                   sf_table_update_ready;
+  logic                                  table_sf_lookup_valid;
+  home_sf_lookup_t                       table_sf_lookup;
+  logic                                  sf_table_lookup_ready;
+  logic                                  sf_table_result_valid;
+  home_sf_result_t                       sf_table_result;
+  logic                                  table_sf_update_valid;
+  home_sf_update_t                       table_sf_update;
+  logic                                  sf_table_update_ready;
 
   // table and snoop engine
-  logic                   table_snoop_job_valid;
-  home_snoop_job_t        table_snoop_job;
-  logic                   snoop_table_job_ready;
-  logic                   snoop_table_done_valid;
-  home_snoop_done_t       snoop_table_done;
-  logic                   snoop_data_beat_valid;
-  home_fb_beat_t          snoop_data_beat;
-  logic                   data_snoop_beat_ready;
+  logic                                  table_snoop_job_valid;
+  home_snoop_job_t                       table_snoop_job;
+  logic                                  snoop_table_job_ready;
+  logic                                  snoop_table_done_valid;
+  home_snoop_done_t                      snoop_table_done;
+  logic                                  snoop_data_beat_valid;
+  home_fb_beat_t                         snoop_data_beat;
+  logic                                  data_snoop_beat_ready;
 
   // table and memory interface
-  logic                   table_mem_read_valid;
-  home_mem_read_cmd_t     table_mem_read;
-  logic                   mem_table_read_ready;
-  logic                   mem_table_read_done_valid;
-  logic [ HOME_LTE_W-1:0] mem_table_read_done_lte;
-  logic                   table_mem_write_valid;
-  home_mem_write_cmd_t    table_mem_write;
-  logic                   mem_table_write_ready;
+  logic                                  table_mem_read_valid;
+  home_mem_read_cmd_t                    table_mem_read;
+  logic                                  mem_table_read_ready;
+  logic                                  mem_table_read_done_valid;
+  logic                [ HOME_LTE_W-1:0] mem_table_read_done_lte;
+  logic                                  table_mem_write_valid;
+  home_mem_write_cmd_t                   table_mem_write;
+  logic                                  mem_table_write_ready;
 
   // table and data path
-  logic                   table_data_fill_valid;
-  home_fill_cmd_t         table_data_fill;
-  logic                   data_table_fill_ready;
-  logic                   data_table_fill_done_valid;
-  home_fill_done_t        data_table_fill_done;
-  logic                   table_data_copy_valid;
-  logic [ HOME_LTE_W-1:0] table_data_copy_lte;
-  logic                   data_table_copy_ready;
-  logic                   data_table_copy_done_valid;
-  home_copy_done_t        data_table_copy_done;
-  logic                   table_data_release_valid;
-  logic [HOME_WBUF_W-1:0] table_data_release_slot;
+  logic                                  table_data_fill_valid;
+  home_fill_cmd_t                        table_data_fill;
+  logic                                  data_table_fill_ready;
+  logic                                  data_table_fill_done_valid;
+  home_fill_done_t                       data_table_fill_done;
+  logic                                  table_data_copy_valid;
+  logic                [ HOME_LTE_W-1:0] table_data_copy_lte;
+  logic                                  data_table_copy_ready;
+  logic                                  data_table_copy_done_valid;
+  home_copy_done_t                       data_table_copy_done;
+  logic                                  table_data_release_valid;
+  logic                [HOME_WBUF_W-1:0] table_data_release_slot;
 
   // memory interface and data path
-  logic                   mem_data_beat_valid;
-  home_fb_beat_t          mem_data_beat;
-  logic                   data_mem_beat_ready;
-  logic                   mem_data_wbuf_rd_valid;
-  home_wbuf_rd_t          mem_data_wbuf_rd;
-  logic                   data_mem_wbuf_rd_ready;
-  logic                   data_mem_wbuf_rdata_valid;
-  logic [HOME_BEAT_W-1:0] data_mem_wbuf_rdata;
-  logic                   mem_data_wbuf_release_valid;
-  logic [HOME_WBUF_W-1:0] mem_data_wbuf_release_slot;
+  logic                                  mem_data_beat_valid;
+  home_fb_beat_t                         mem_data_beat;
+  logic                                  data_mem_beat_ready;
+  logic                                  mem_data_wbuf_rd_valid;
+  home_wbuf_rd_t                         mem_data_wbuf_rd;
+  logic                                  data_mem_wbuf_rd_ready;
+  logic                                  data_mem_wbuf_rdata_valid;
+  logic                [HOME_BEAT_W-1:0] data_mem_wbuf_rdata;
+  logic                                  mem_data_wbuf_release_valid;
+  logic                [HOME_WBUF_W-1:0] mem_data_wbuf_release_slot;
 
   // errors and events for the register file
-  logic                   ingress_regs_err_valid;
-  home_err_t              ingress_regs_err;
-  logic                   table_regs_err_valid;
-  home_err_t              table_regs_err;
-  logic                   snoop_regs_err_valid;
-  home_err_t              snoop_regs_err;
-  home_events_t           unit_regs_events;
+  logic                                  ingress_regs_err_valid;
+  home_err_t                             ingress_regs_err;
+  logic                                  table_regs_err_valid;
+  home_err_t                             table_regs_err;
+  logic                                  snoop_regs_err_valid;
+  home_err_t                             snoop_regs_err;
+  home_events_t                          unit_regs_events;
 
   fau_home_ready_ctrl u_ready_ctrl (
       .clk       (clk),
@@ -198,6 +199,9 @@ module fau_home_top
       .ingress_data_wb_valid      (ingress_data_wb_valid),
       .ingress_data_wb            (ingress_data_wb),
       .data_ingress_wb_ready      (data_ingress_wb_ready),
+      .data_ingress_wbuf_free     (data_ingress_wbuf_free),
+      .data_table_wb_valid        (data_table_wb_valid),
+      .table_data_wb_ready        (table_data_wb_ready),
       .ingress_agent_ready        (ingress_agent_ready),
       .ingress_sweep_mask         (ingress_sweep_mask),
       .sf_ingress_sweep_done_valid(sf_ingress_sweep_done_valid),
@@ -299,6 +303,7 @@ module fau_home_top
       .snoop_data_beat_valid  (snoop_data_beat_valid),
       .snoop_data_beat        (snoop_data_beat),
       .data_snoop_beat_ready  (data_snoop_beat_ready),
+      .agent_home_ready       (agent_home_ready),
       .ingress_agent_ready    (ingress_agent_ready),
       .snoop_regs_err_valid   (snoop_regs_err_valid),
       .snoop_regs_err         (snoop_regs_err),
@@ -312,6 +317,7 @@ module fau_home_top
       .ingress_data_wb_valid      (ingress_data_wb_valid),
       .ingress_data_wb            (ingress_data_wb),
       .data_ingress_wb_ready      (data_ingress_wb_ready),
+      .data_ingress_wbuf_free     (data_ingress_wbuf_free),
       .data_table_wb_valid        (data_table_wb_valid),
       .data_table_wb              (data_table_wb),
       .table_data_wb_ready        (table_data_wb_ready),
@@ -343,7 +349,8 @@ module fau_home_top
       .home_agent_fill_valid      (home_agent_fill_valid),
       .home_agent_fill            (home_agent_fill),
       .agent_home_fill_ready      (agent_home_fill_ready),
-      .ingress_agent_ready        (ingress_agent_ready)
+      .agent_home_ready           (agent_home_ready),
+      .ingress_sweep_mask         (ingress_sweep_mask)
   );
 
   fau_home_mem u_mem (

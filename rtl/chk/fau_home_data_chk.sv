@@ -49,11 +49,10 @@ module fau_home_data_chk
     input home_fill_t                   home_agent_fill,
     input logic       [HOME_AGENTS-1:0] agent_home_fill_ready,
 
-    input logic [HOME_AGENTS-1:0] ingress_agent_ready,
+    input logic [HOME_AGENTS-1:0] agent_home_ready,
 
     input logic [       HOME_WBUF_LINES-1:0] slot_busy_q,
     input logic [       HOME_WBUF_LINES-1:0] slot_set,
-    input logic                              hdr_valid_q,
     input logic                              copy_capture_valid_q,
     input logic [$clog2(COPY_DEPTH + 1)-1:0] copy_write_count
     // verilator lint_on UNUSEDSIGNAL
@@ -61,6 +60,14 @@ module fau_home_data_chk
 
   localparam int unsigned FB_DEPTH = 2 * HOME_LTE;
   localparam int unsigned WBUF_DEPTH = 2 * HOME_WBUF_LINES;
+  localparam int unsigned HDR_DEPTH = 2;
+
+  typedef struct packed {
+    logic [HOME_AGENT_W-1:0] agent;
+    logic [HOME_LINE_W-1:0]  line;
+    logic [HOME_BEAT_W-1:0]  beat0;
+    logic [HOME_BEAT_W-1:0]  beat1;
+  } hdr_expect_t;
 
   logic                              wb_take;
   logic                              hdr_take;
@@ -81,11 +88,11 @@ module fau_home_data_chk
   logic           [HOME_AGENT_W-1:0] wb_agent_q;
   logic           [ HOME_LINE_W-1:0] wb_line_q;
   logic           [ HOME_BEAT_W-1:0] wb_beat0_q;
-  logic                              hdr_due_q;
-  logic           [HOME_AGENT_W-1:0] hdr_agent_q;
-  logic           [ HOME_LINE_W-1:0] hdr_line_q;
-  logic           [ HOME_BEAT_W-1:0] hdr_beat0_q;
-  logic           [ HOME_BEAT_W-1:0] hdr_beat1_q;
+  logic           [ HOME_AGENTS-1:0] agent_ready_q;
+  hdr_expect_t                       hdr_q           [ HDR_DEPTH];
+  logic           [             1:0] hdr_count_q;
+  logic                              hdr_push;
+  hdr_expect_t                       hdr_new;
 
   // fills and copies in flight, by line table entry
   logic           [    HOME_LTE-1:0] fill_open_q;
@@ -111,6 +118,13 @@ module fau_home_data_chk
   assign copy_take       = table_data_copy_valid && data_table_copy_ready;
   assign mem_rd_take     = mem_data_wbuf_rd_valid && data_mem_wbuf_rd_ready;
 
+  // headers expected in the order their beat 1 was taken
+  assign hdr_push        = wb_take && ingress_data_wb.beat;
+  assign hdr_new.agent   = wb_agent_q;
+  assign hdr_new.line    = wb_line_q;
+  assign hdr_new.beat0   = wb_beat0_q;
+  assign hdr_new.beat1   = ingress_data_wb.data;
+
   always_ff @(posedge clk) begin
     if (mem_beat_take) fb_shadow_q[{mem_data_beat.lte, mem_data_beat.beat}] <= mem_data_beat.data;
     if (snoop_beat_take) begin
@@ -123,12 +137,8 @@ module fau_home_data_chk
       wb_line_q  <= ingress_data_wb.line;
       wb_beat0_q <= ingress_data_wb.data;
     end
-    if (wb_take && ingress_data_wb.beat && wb_open_q) begin
-      hdr_agent_q <= wb_agent_q;
-      hdr_line_q  <= wb_line_q;
-      hdr_beat0_q <= wb_beat0_q;
-      hdr_beat1_q <= ingress_data_wb.data;
-    end
+    if (hdr_take) hdr_q[0] <= hdr_q[1];
+    if (hdr_push) hdr_q[32'(hdr_count_q)-32'(hdr_take)] <= hdr_new;
     if (data_table_copy_done_valid) begin
       wbuf_shadow_q[{
         data_table_copy_done.slot, 1'b0
@@ -142,8 +152,8 @@ module fau_home_data_chk
       }];
     end
     if (hdr_take) begin
-      wbuf_shadow_q[{data_table_wb.slot, 1'b0}] <= hdr_beat0_q;
-      wbuf_shadow_q[{data_table_wb.slot, 1'b1}] <= hdr_beat1_q;
+      wbuf_shadow_q[{data_table_wb.slot, 1'b0}] <= hdr_q[0].beat0;
+      wbuf_shadow_q[{data_table_wb.slot, 1'b1}] <= hdr_q[0].beat1;
     end
     if (fill_cmd_take) begin
       fill_cmd_q[table_data_fill.lte] <= table_data_fill;
@@ -153,8 +163,9 @@ module fau_home_data_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      agent_ready_q  <= '0;
       wb_open_q      <= 1'b0;
-      hdr_due_q      <= 1'b0;
+      hdr_count_q    <= '0;
       fill_open_q    <= '0;
       copy_open_q    <= '0;
       fill_second_q  <= 1'b0;
@@ -168,17 +179,16 @@ module fau_home_data_chk
         fill_started_q[table_data_fill.lte] <= 1'b0;
       end
       if (fill_take && !home_agent_fill.beat) fill_started_q[fill_lte] <= 1'b1;
-      if (wb_open_q && !ingress_agent_ready[wb_agent_q]) wb_open_q <= 1'b0;
+      agent_ready_q <= agent_home_ready;
       if (wb_take) wb_open_q <= !ingress_data_wb.beat;
-      if (hdr_take) hdr_due_q <= 1'b0;
-      if (wb_take && ingress_data_wb.beat && wb_open_q) hdr_due_q <= 1'b1;
+      if (hdr_push != hdr_take) hdr_count_q <= hdr_push ? hdr_count_q + 2'd1 : hdr_count_q - 2'd1;
 
       if (data_table_fill_done_valid) fill_open_q[data_table_fill_done.lte] <= 1'b0;
       if (fill_cmd_take) fill_open_q[table_data_fill.lte] <= 1'b1;
       if (data_table_copy_done_valid) copy_open_q[data_table_copy_done.lte] <= 1'b0;
       if (copy_take) copy_open_q[table_data_copy_lte] <= 1'b1;
 
-      if (fill_second_q && !ingress_agent_ready[fill_agent_q]) fill_second_q <= 1'b0;
+      if (fill_second_q && !agent_ready_q[fill_agent_q]) fill_second_q <= 1'b0;
       if (fill_take) begin
         fill_second_q <= !home_agent_fill.beat;
         fill_agent_q  <= home_agent_fill.agent;
@@ -231,17 +241,19 @@ module fau_home_data_chk
       data_table_wb
   ));
 
+  a_wb_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_take |-> ingress_data_wb.beat == wb_open_q);
+
   a_wb_hdr_after_beat1 :
-  assert property (@(posedge clk) disable iff (!rst_n) data_table_wb_valid == hdr_due_q);
+  assert property (@(posedge clk) disable iff (!rst_n) data_table_wb_valid == (hdr_count_q != '0));
 
   a_wb_hdr_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    data_table_wb_valid |-> data_table_wb.agent == hdr_agent_q && data_table_wb.line == hdr_line_q &&
-        slot_busy_q[data_table_wb.slot]);
+    data_table_wb_valid |-> data_table_wb.agent == hdr_q[0].agent &&
+        data_table_wb.line == hdr_q[0].line && slot_busy_q[data_table_wb.slot]);
 
-  a_wb_hdr_held_beat1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wb_take && ingress_data_wb.beat && wb_open_q |-> !hdr_valid_q || hdr_take);
+  a_wb_hdr_room :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_push |-> int'(hdr_count_q) < HDR_DEPTH);
 
   a_wb_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !home_ready |-> !data_ingress_wb_ready);
@@ -281,7 +293,7 @@ module fau_home_data_chk
 
   a_fill_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    home_agent_fill_valid |-> home_ready && ingress_agent_ready[home_agent_fill.agent]);
+    home_agent_fill_valid |-> home_ready && agent_ready_q[home_agent_fill.agent]);
 
   a_fill_one_command :
   assert property (@(posedge clk) disable iff (!rst_n) home_agent_fill_valid |-> $onehot(
@@ -363,10 +375,9 @@ bind fau_home_data fau_home_data_chk #(
     .home_agent_fill_valid      (home_agent_fill_valid),
     .home_agent_fill            (home_agent_fill),
     .agent_home_fill_ready      (agent_home_fill_ready),
-    .ingress_agent_ready        (ingress_agent_ready),
+    .agent_home_ready           (agent_home_ready),
     .slot_busy_q                (slot_busy_q),
     .slot_set                   (slot_set),
-    .hdr_valid_q                (hdr_valid_q),
     .copy_capture_valid_q       (copy_capture_valid_q),
     .copy_write_count           (copy_write_count)
 );

@@ -36,19 +36,63 @@ module fau_home_ingress_chk
     input logic         [HOME_AGENTS-1:0] agent_fell
 );
 
-  logic     req_take;
-  logic     ack_take;
-  logic     wb_take;
-  logic     wb_out_take;
-  logic     req_live;
-  logic     ack_live;
-  logic     wb_live;
-  logic     out_beat1_q;
-  home_wb_t out_beat0_q;
-  logic     in_beat1_q;
-  home_wb_t in_beat0_q;
-  logic     wb_error_expected;
-  logic     error_expected;
+  localparam int unsigned QUEUE = 4;
+  localparam int unsigned SKID_DEPTH = 2;
+
+  typedef struct packed {
+    home_req_t req;
+    logic      live;
+    logic      gone;
+  } req_model_t;
+
+  typedef struct packed {
+    home_ack_t ack;
+    logic      live;
+    logic      gone;
+  } ack_model_t;
+
+  typedef struct packed {
+    home_wb_t  wb;
+    logic      bad;
+    home_err_e code;
+  } wb_model_t;
+
+  logic             req_take;
+  logic             ack_take;
+  logic             wb_take;
+  logic             wb_out_take;
+  logic             wb_live;
+  logic             out_beat1_q;
+  home_wb_t         out_beat0_q;
+  logic             in_beat1_q;
+  home_wb_t         in_beat0_q;
+  logic             wb_error_expected;
+  logic             error_expected;
+  home_err_t        error_next;
+  home_err_t        error_q;
+
+  // transfers taken at the channels and not yet passed on or dropped, oldest first
+  req_model_t       req_q             [QUEUE];
+  ack_model_t       ack_q             [QUEUE];
+  wb_model_t        wb_q              [QUEUE];
+  logic       [2:0] req_count_q;
+  logic       [2:0] ack_count_q;
+  logic       [2:0] wb_count_q;
+  req_model_t       req_in;
+  ack_model_t       ack_in;
+  wb_model_t        wb_in;
+  logic             req_head_valid;
+  req_model_t       req_head;
+  logic             ack_head_valid;
+  ack_model_t       ack_head;
+  logic             wb_head_valid;
+  wb_model_t        wb_head;
+  logic             req_err;
+  logic             ack_err;
+  logic             wb_err;
+  logic             req_done;
+  logic             ack_done;
+  logic             wb_done;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -59,8 +103,6 @@ module fau_home_ingress_chk
   assign ack_take    = agent_home_ack_valid && home_agent_ack_ready;
   assign wb_take     = agent_home_wb_valid && home_agent_wb_ready;
   assign wb_out_take = ingress_data_wb_valid && data_ingress_wb_ready;
-  assign req_live    = agent_home_ready[agent_home_req.agent];
-  assign ack_live    = agent_home_ready[agent_home_ack.agent];
   assign wb_live     = agent_home_ready[agent_home_wb.agent];
 
   // beats seen at the write-back channel, independent of the hold registers
@@ -88,8 +130,101 @@ module fau_home_ingress_chk
     end
   end
 
-  assign error_expected = (req_take && (!req_live || agent_home_req.op[1])) ||
-      (ack_take && !ack_live) || (wb_take && wb_error_expected);
+  // the oldest waiting transfer, or the one taken now when none waits
+  assign req_in.req = agent_home_req;
+  assign req_in.live = agent_home_ready[agent_home_req.agent];
+  assign req_in.gone = 1'b0;
+  assign ack_in.ack = agent_home_ack;
+  assign ack_in.live = agent_home_ready[agent_home_ack.agent];
+  assign ack_in.gone = 1'b0;
+  assign wb_in.wb = agent_home_wb;
+  assign wb_in.bad = wb_error_expected;
+  assign wb_in.code = wb_live ? HOME_ERR_WB_BEAT : HOME_ERR_NOT_READY;
+
+  always_comb begin
+    req_head_valid = (req_count_q != '0) || req_take;
+    req_head       = (req_count_q != '0) ? req_q[0] : req_in;
+    if (req_count_q != '0) req_head.gone = req_q[0].gone || agent_fell[req_q[0].req.agent];
+    ack_head_valid = (ack_count_q != '0) || ack_take;
+    ack_head       = (ack_count_q != '0) ? ack_q[0] : ack_in;
+    if (ack_count_q != '0) ack_head.gone = ack_q[0].gone || agent_fell[ack_q[0].ack.agent];
+    wb_head_valid = (wb_count_q != '0);
+    wb_head       = wb_q[0];
+  end
+
+  // errors take one report a cycle, requests first, then CompAcks, then write-back beats
+  assign req_err = req_head_valid && home_ready && (!req_head.live || req_head.req.op[1]);
+  assign ack_err = ack_head_valid && home_ready && !ack_head.live && !req_err;
+  assign wb_err = wb_head_valid && wb_head.bad && !req_err && !ack_err;
+  assign error_expected = req_err || ack_err || wb_err;
+
+  assign req_done = req_err || ingress_table_req_valid;
+  assign ack_done = ack_err || ingress_table_ack_valid ||
+      (ack_head_valid && home_ready && ack_head.live && ack_head.gone);
+  assign wb_done = wb_err || (wb_head_valid && !wb_head.bad && !wb_head.wb.beat) ||
+      (wb_out_take && !ingress_data_wb.beat);
+
+  always_comb begin
+    error_next = '0;
+    if (req_err) begin
+      error_next.code  = req_head.live ? HOME_ERR_OPCODE : HOME_ERR_NOT_READY;
+      error_next.agent = req_head.req.agent;
+      error_next.aux   = 8'(req_head.req.trk);
+      error_next.line  = req_head.req.line;
+    end else if (ack_err) begin
+      error_next.code  = HOME_ERR_NOT_READY;
+      error_next.agent = ack_head.ack.agent;
+      error_next.line  = ack_head.ack.line;
+    end else if (wb_err) begin
+      error_next.code  = wb_head.code;
+      error_next.agent = wb_head.wb.agent;
+      error_next.line  = wb_head.wb.line;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    error_q <= error_next;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_count_q <= '0;
+      ack_count_q <= '0;
+      wb_count_q  <= '0;
+    end else begin
+      for (int i = 0; i < QUEUE; i++) begin
+        req_q[i].gone <= req_q[i].gone || agent_fell[req_q[i].req.agent];
+        ack_q[i].gone <= ack_q[i].gone || agent_fell[ack_q[i].ack.agent];
+      end
+      if (req_count_q != '0 && req_done) begin
+        for (int i = 0; i < QUEUE - 1; i++) begin
+          req_q[i]      <= req_q[i+1];
+          req_q[i].gone <= req_q[i+1].gone || agent_fell[req_q[i+1].req.agent];
+        end
+      end
+      if (req_take && !(req_count_q == '0 && req_done)) begin
+        req_q[32'(req_count_q)-32'(req_count_q!='0&&req_done)] <= req_in;
+      end
+      req_count_q <= req_count_q + 3'(req_take) - 3'(req_head_valid && req_done);
+
+      if (ack_count_q != '0 && ack_done) begin
+        for (int i = 0; i < QUEUE - 1; i++) begin
+          ack_q[i]      <= ack_q[i+1];
+          ack_q[i].gone <= ack_q[i+1].gone || agent_fell[ack_q[i+1].ack.agent];
+        end
+      end
+      if (ack_take && !(ack_count_q == '0 && ack_done)) begin
+        ack_q[32'(ack_count_q)-32'(ack_count_q!='0&&ack_done)] <= ack_in;
+      end
+      ack_count_q <= ack_count_q + 3'(ack_take) - 3'(ack_head_valid && ack_done);
+
+      if (wb_head_valid && wb_done) begin
+        for (int i = 0; i < QUEUE - 1; i++) wb_q[i] <= wb_q[i+1];
+      end
+      if (wb_take) wb_q[32'(wb_count_q)-32'(wb_head_valid&&wb_done)] <= wb_in;
+      wb_count_q <= wb_count_q + 3'(wb_take) - 3'(wb_head_valid && wb_done);
+    end
+  end
 
   // beats passed to the data path
   always_ff @(posedge clk or negedge rst_n) begin
@@ -110,6 +245,11 @@ module fau_home_ingress_chk
   a_quiet_table :
   assert property (!home_ready |-> !ingress_table_req_valid && !ingress_table_ack_valid);
 
+  // the channels hold at most the skid depth behind their readies
+  a_skid_depth :
+  assert property (int'(req_count_q) <= SKID_DEPTH && int'(ack_count_q) <= SKID_DEPTH &&
+      int'(wb_count_q) <= SKID_DEPTH);
+
   // requests
   a_req_valid_only_when_ready :
   assert property (ingress_table_req_valid |-> table_ingress_req_ready);
@@ -117,19 +257,19 @@ module fau_home_ingress_chk
   a_req_entry_free :
   assert property (ingress_table_req_valid |-> free_q[ingress_table_req.entry]);
 
-  a_req_forwarded_unchanged :
-  assert property (ingress_table_req_valid |-> req_take && ingress_table_req.line ==
-      agent_home_req.line && ingress_table_req.req.agent == agent_home_req.agent &&
-      ingress_table_req.req.trk == agent_home_req.trk && ingress_table_req.req.op ==
-      agent_home_req.op);
+  a_req_forwarded_in_order :
+  assert property (ingress_table_req_valid |-> req_head_valid && ingress_table_req.line ==
+      req_head.req.line && ingress_table_req.req.agent == req_head.req.agent &&
+      ingress_table_req.req.trk == req_head.req.trk && ingress_table_req.req.op ==
+      req_head.req.op && ingress_table_req.req.gone == req_head.gone);
 
   a_req_checked :
-  assert property (ingress_table_req_valid |-> req_live && !agent_home_req.op[1] &&
-      !ingress_sweep_mask[agent_home_req.agent]);
+  assert property (ingress_table_req_valid |-> req_head.live && !req_head.req.op[1] &&
+      !ingress_sweep_mask[req_head.req.agent]);
 
   a_req_swept_waits :
-  assert property (agent_home_req_valid && req_live && !agent_home_req.op[1] &&
-      ingress_sweep_mask[agent_home_req.agent] |-> !home_agent_req_ready);
+  assert property (req_head_valid && ingress_sweep_mask[req_head.req.agent] |->
+      !ingress_table_req_valid);
 
   a_req_event :
   assert property (ingress_regs_req_event == ingress_table_req_valid);
@@ -138,17 +278,23 @@ module fau_home_ingress_chk
   assert property (table_ingress_rb_free_valid |-> !free_q[table_ingress_rb_free_entry]);
 
   // CompAcks
-  a_ack_live :
-  assert property (ingress_table_ack_valid |-> ack_live && ingress_table_ack == agent_home_ack);
+  a_ack_forwarded_in_order :
+  assert property (ingress_table_ack_valid |-> ack_head_valid && ack_head.live &&
+      !ack_head.gone && ingress_table_ack == ack_head.ack);
 
-  a_ack_taken_once :
-  assert property (ingress_table_ack_valid && table_ingress_ack_ready |-> ack_take);
+  a_ack_taken :
+  assert property (ack_head_valid && home_ready && ack_head.live && !ack_head.gone &&
+      table_ingress_ack_ready |-> ingress_table_ack_valid);
 
   // write-back beats to the data path
-  // beat 0 is offered only beside its beat 1 at the channel, and may be
-  // withdrawn with it when the agent goes down, so only beat 1 must hold still
   a_wb_out_beat1_stable :
   assert property (ingress_data_wb_valid && ingress_data_wb.beat && !data_ingress_wb_ready |=>
+      ingress_data_wb_valid && $stable(
+      ingress_data_wb
+  ));
+
+  a_wb_out_beat0_stable :
+  assert property (ingress_data_wb_valid && !ingress_data_wb.beat && !data_ingress_wb_ready |=>
       ingress_data_wb_valid && $stable(
       ingress_data_wb
   ));
@@ -161,30 +307,22 @@ module fau_home_ingress_chk
       out_beat0_q.agent && ingress_data_wb.line == out_beat0_q.line);
 
   a_wb_out_beat0_with_beat1 :
-  assert property (wb_out_take && !ingress_data_wb.beat |-> wb_take && agent_home_wb.beat &&
-      !wb_error_expected);
+  assert property (wb_out_take && !ingress_data_wb.beat |-> wb_head_valid && !wb_head.bad &&
+      wb_head.wb.beat && wb_head.wb.agent == ingress_data_wb.agent &&
+      wb_head.wb.line == ingress_data_wb.line);
 
-  a_wb_beat1_with_beat0 :
-  assert property (wb_take && agent_home_wb.beat && !wb_error_expected |-> wb_out_take &&
-      !ingress_data_wb.beat);
+  a_wb_beat1_hold :
+  assert property (wb_head_valid && !wb_head.bad && wb_head.wb.beat |-> hold_valid_q);
 
   a_wb_out_beat0_alone :
   assert property (ingress_data_wb_valid && !ingress_data_wb.beat |-> !beat1_valid_q);
 
   // errors, one report a cycle for every message taken and dropped
   a_error_reported :
-  assert property (error_expected |=> ingress_regs_err_valid);
+  assert property (error_expected |=> ingress_regs_err_valid && ingress_regs_err == error_q);
 
   a_error_only_when_expected :
   assert property (ingress_regs_err_valid |-> $past(error_expected));
-
-  a_error_one_per_cycle :
-  assert property (32'(req_take && (!req_live || agent_home_req.op[1])) +
-      32'(ack_take && !ack_live) + 32'(wb_take && wb_error_expected) <= 1);
-
-  a_error_code :
-  assert property (ingress_regs_err_valid |-> ingress_regs_err.code inside
-      {HOME_ERR_OPCODE, HOME_ERR_NOT_READY, HOME_ERR_WB_BEAT});
 
   // agent ready and sweep mask
   a_agent_ready_registered :
