@@ -254,7 +254,10 @@ consecutive transfers, so the data path only sees whole write-backs. While a
 write-back is open at the channel, the channel's ready also waits until the
 write buffer has a free line for it and for every write-back ahead of it in
 ingress (``data_ingress_wbuf_free``). A full write buffer therefore holds
-beat 1 at the channel.
+beat 1 at the channel. The channel also waits while two whole write-backs
+have not reached the line table, because a write-back is judged against the
+line's transaction when its header arrives there and must not wait long after
+its agent could have been reset.
 
 Data path
 ---------
@@ -264,7 +267,10 @@ read data and snoop hit data. The write buffer has 16 slots, taken by a
 write-back at its beat 0 and by the copy engine. The fill sender reads a fill
 command's source one beat per cycle and sends beat 0 and beat 1 in
 consecutive transfers. A command that finds the command queue empty is read
-in the cycle it arrives. If the agent's ready falls, the fill is dropped.
+in the cycle it arrives. If the agent's ready falls, the fill is dropped. A
+fill whose agent is in ``ingress_sweep_mask`` is dropped as well, because the
+table decides no fill for such an agent, so the fill was decided before the
+agent's reset and may have waited in a queue through it.
 
 A write-back's two beats are written to its slot, and the header goes into a
 two-entry queue for the table. Beat 1 waits only for room in that queue. The
