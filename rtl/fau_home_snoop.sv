@@ -262,7 +262,7 @@ module fau_home_snoop
   assign rsp_take = rsp_pop_valid && rsp_pop_ready;
 
   // beats from an agent that has since been reset are dropped quietly
-  assign open_err = rsp_take && rsp_live && !rsp_continues && open_q && open_good_q;
+  assign open_err = rsp_take && rsp_live && !rsp_continues && open_q && open_good_q && !open_lost;
   assign rsp_err = rsp_take && rsp_live && !rsp_continues && !rsp_good;
 
   assign answer = rsp_take && rsp_live && (rsp_continues ? open_good_q : (rsp_good && !rsp.hit));
@@ -272,7 +272,9 @@ module fau_home_snoop
 
   // a bad hit is also opened, so that its beat 1 is dropped without a second log entry
   assign open_set = rsp_take && rsp_live && !rsp_continues && rsp.hit && !rsp.beat;
-  assign open_lost = open_q && !ingress_agent_ready[open_agent_q];
+  // a hit whose agent goes down before its beat 1 is dropped quietly, from the cycle its ready
+  // falls at the port, since another agent's response may be taken in that cycle
+  assign open_lost = open_q && !(ingress_agent_ready[open_agent_q] && agent_home_ready[open_agent_q]);
   assign open_clear = (rsp_take && rsp_live) || open_lost;
 
   always_ff @(posedge clk or negedge rst_n) begin
