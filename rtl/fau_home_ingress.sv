@@ -32,6 +32,7 @@ module fau_home_ingress
     input  logic         [  HOME_WBUF_W:0] data_ingress_wbuf_free,
     output logic         [HOME_AGENTS-1:0] ingress_agent_ready,
     output logic         [HOME_AGENTS-1:0] ingress_sweep_mask,
+    output logic         [HOME_AGENTS-1:0] ingress_table_wb_agents,
     input  logic                           sf_ingress_sweep_done_valid,
     input  logic         [HOME_AGENTS-1:0] sf_ingress_sweep_done_mask,
     output logic                           ingress_regs_err_valid,
@@ -49,95 +50,97 @@ module fau_home_ingress
   } wb_beat_t;
 
   // request checks and buffer
-  logic                         req_room;
-  logic                         req_take;
-  logic                         req_valid;
-  logic                         req_waiting;
-  logic      [HOME_AGENT_W-1:0] req_wait_agent;
-  logic      [ HOME_AGENTS-1:0] agent_open;
-  logic                         req_in_ok;
-  logic                         req_wait_ok;
-  logic                         req_wait_live;
+  logic                                           req_room;
+  logic                                           req_take;
+  logic                                           req_valid;
+  logic                                           req_waiting;
+  logic      [HOME_AGENT_W-1:0]                   req_wait_agent;
+  logic      [ HOME_AGENTS-1:0]                   agent_open;
+  logic                                           req_in_ok;
+  logic                                           req_wait_ok;
+  logic                                           req_wait_live;
   // verilator lint_off UNUSEDSIGNAL
   // only the opcode of the waiting request is needed early
-  home_req_t                    req_wait;
+  home_req_t                                      req_wait;
   // verilator lint_on UNUSEDSIGNAL
-  logic                         req_pass;
-  home_req_t                    req;
-  logic                         req_live;
-  logic                         req_gone;
-  logic                         req_done;
-  logic                         req_reserved;
-  logic                         req_bad;
-  logic                         req_err;
-  logic                         req_accept;
-  logic                         req_take_ready;
-  home_err_e                    req_code;
-  home_rb_t                     rb_q           [HOME_REQS];
-  logic      [   HOME_REQS-1:0] rb_gone_q;
-  logic      [   HOME_REQS-1:0] free_q;
-  logic      [   HOME_REQS-1:0] free_set;
-  logic      [   HOME_REQS-1:0] free_clr;
-  logic                         alloc_found;
-  logic      [  HOME_REQ_W-1:0] alloc_entry;
+  logic                                           req_pass;
+  home_req_t                                      req;
+  logic                                           req_live;
+  logic                                           req_gone;
+  logic                                           req_done;
+  logic                                           req_reserved;
+  logic                                           req_bad;
+  logic                                           req_err;
+  logic                                           req_accept;
+  logic                                           req_take_ready;
+  home_err_e                                      req_code;
+  home_rb_t                                       rb_q              [HOME_REQS];
+  logic      [   HOME_REQS-1:0]                   rb_gone_q;
+  logic      [   HOME_REQS-1:0]                   free_q;
+  logic      [   HOME_REQS-1:0]                   free_set;
+  logic      [   HOME_REQS-1:0]                   free_clr;
+  logic                                           alloc_found;
+  logic      [  HOME_REQ_W-1:0]                   alloc_entry;
 
   // CompAck
-  logic                         ack_room;
-  logic                         ack_take;
-  logic                         ack_valid;
-  home_ack_t                    ack;
-  logic                         ack_live;
-  logic                         ack_gone;
-  logic                         ack_done;
-  logic                         ack_err;
+  logic                                           ack_room;
+  logic                                           ack_take;
+  logic                                           ack_valid;
+  home_ack_t                                      ack;
+  logic                                           ack_live;
+  logic                                           ack_gone;
+  logic                                           ack_done;
+  logic                                           ack_err;
 
   // write-back beats, judged at the channel and queued
-  logic                         wb_room;
-  logic                         wb_take;
-  logic                         wb_agent_live;
-  logic                         wb_match;
-  logic                         wb_bad;
-  home_err_e                    wb_code;
-  logic                         open_q;
-  logic      [HOME_AGENT_W-1:0] open_agent_q;
-  logic      [ HOME_LINE_W-1:0] open_line_q;
-  logic                         open_abandon;
-  logic                         open_await;
-  logic      [   HOME_WBUF_W:0] wb_need_q;
-  logic                         wb_need_up;
-  logic                         wb_need_down;
-  logic                         wb_out_beat0;
-  logic                         wb_short;
-  logic      [             1:0] wb_flight_q;
-  logic                         wb_flight_up;
-  logic                         wb_flight_down;
-  wb_beat_t                     wb_in;
-  logic                         wb_valid;
-  wb_beat_t                     wb_head;
-  logic                         wb_pop;
-  logic                         wb_err;
-  logic                         wb_hold;
-  logic                         hold_send;
+  logic                                           wb_room;
+  logic                                           wb_take;
+  logic                                           wb_agent_live;
+  logic                                           wb_match;
+  logic                                           wb_bad;
+  home_err_e                                      wb_code;
+  logic                                           open_q;
+  logic      [HOME_AGENT_W-1:0]                   open_agent_q;
+  logic      [ HOME_LINE_W-1:0]                   open_line_q;
+  logic                                           open_abandon;
+  logic                                           open_await;
+  logic      [   HOME_WBUF_W:0]                   wb_need_q;
+  logic                                           wb_need_up;
+  logic                                           wb_need_down;
+  logic                                           wb_out_beat0;
+  logic                                           wb_short;
+  logic      [             1:0]                   wb_flight_q;
+  logic      [   WB_FLIGHT-1:0][HOME_AGENT_W-1:0] flight_agent_q;
+  logic      [   WB_FLIGHT-1:0][HOME_AGENT_W-1:0] flight_agent_next;
+  logic                                           wb_flight_up;
+  logic                                           wb_flight_down;
+  wb_beat_t                                       wb_in;
+  logic                                           wb_valid;
+  wb_beat_t                                       wb_head;
+  logic                                           wb_pop;
+  logic                                           wb_err;
+  logic                                           wb_hold;
+  logic                                           hold_send;
   // verilator lint_off UNUSEDSIGNAL
   // read by the bound checker
-  logic                         hold_valid_q;
+  logic                                           hold_valid_q;
   // verilator lint_on UNUSEDSIGNAL
-  home_wb_t                     hold_q;
-  logic                         beat1_valid_q;
-  home_wb_t                     beat1_q;
-  logic                         beat1_sent;
+  home_wb_t                                       hold_q;
+  logic                                           beat1_valid_q;
+  home_wb_t                                       beat1_q;
+  logic                                           beat1_sent;
 
   // agent ready and sweep
-  logic      [ HOME_AGENTS-1:0] agent_ready_q;
-  logic      [ HOME_AGENTS-1:0] sweep_mask_q;
-  logic      [ HOME_AGENTS-1:0] refall_q;
-  logic      [ HOME_AGENTS-1:0] agent_fell;
-  logic      [ HOME_AGENTS-1:0] sweep_clear;
+  logic      [ HOME_AGENTS-1:0]                   agent_ready_q;
+  logic      [ HOME_AGENTS-1:0]                   sweep_mask_q;
+  logic      [ HOME_AGENTS-1:0]                   refall_q;
+  logic      [ HOME_AGENTS-1:0]                   agent_fell;
+  logic      [ HOME_AGENTS-1:0]                   sweep_clear;
 
   // error report
-  logic                         err_valid_q;
-  home_err_t                    err_q;
-  home_err_t                    err_next;
+  logic                                           err_valid_q;
+  home_err_t                                      err_q;
+  home_err_t                                      err_next;
 
   // The channel readies come from flops only, because a ready that waited for the checks,
   // the table or the data path would run from the input ports to the output ports in the same
@@ -331,6 +334,29 @@ module fau_home_ingress
     if (!rst_n) wb_flight_q <= '0;
     else if (wb_flight_up != wb_flight_down)
       wb_flight_q <= wb_flight_up ? wb_flight_q + 2'd1 : wb_flight_q - 2'd1;
+  end
+
+  // agents of the whole write-backs on their way to the line table, oldest first
+  // The line table keeps these agents out of the snoop filter's sweep, because a write-back
+  // taken whole before its agent's ready fell is judged against what the agent held then.
+  always_comb begin
+    flight_agent_next = flight_agent_q;
+    if (wb_flight_down) flight_agent_next[0] = flight_agent_q[1];
+    if (wb_flight_up) begin
+      if ((wb_flight_q - 2'(wb_flight_down)) == 2'd0) flight_agent_next[0] = agent_home_wb.agent;
+      else flight_agent_next[1] = agent_home_wb.agent;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_flight_up || wb_flight_down) flight_agent_q <= flight_agent_next;
+  end
+
+  always_comb begin
+    ingress_table_wb_agents = '0;
+    for (int i = 0; i < WB_FLIGHT; i++) begin
+      if (32'(wb_flight_q) > i) ingress_table_wb_agents[flight_agent_q[i]] = 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

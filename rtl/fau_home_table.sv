@@ -67,6 +67,7 @@ module fau_home_table
     // agent state
     input  logic [HOME_AGENTS-1:0] ingress_agent_ready,
     input  logic [HOME_AGENTS-1:0] ingress_sweep_mask,
+    input  logic [HOME_AGENTS-1:0] ingress_table_wb_agents,
     output logic [HOME_AGENTS-1:0] table_sf_sweep_mask,
 
     // errors and events
@@ -910,7 +911,7 @@ module fau_home_table
   // mask is passed on a cycle late, because a header taken just before the fall can reach the
   // data path's header register as late as the cycle the mask rises.
   always_comb begin
-    wb_held = '0;
+    wb_held = ingress_table_wb_agents;
     if (data_table_wb_valid) wb_held[data_table_wb.agent] = 1'b1;
     if (wb1_valid_q) wb_held[wb1_q.agent] = 1'b1;
     for (int i = 0; i < LTE; i++) begin

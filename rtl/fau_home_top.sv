@@ -75,6 +75,7 @@ module fau_home_top
   logic                [HOME_AGENTS-1:0] ingress_agent_ready;
   logic                [HOME_AGENTS-1:0] ingress_sweep_mask;
   logic                [HOME_AGENTS-1:0] table_sf_sweep_mask;
+  logic                [HOME_AGENTS-1:0] ingress_table_wb_agents;
   logic                                  sf_ingress_sweep_done_valid;
   logic                [HOME_AGENTS-1:0] sf_ingress_sweep_done_mask;
   logic                                  sf_regs_sweep_busy;
@@ -205,6 +206,7 @@ module fau_home_top
       .table_data_wb_ready        (table_data_wb_ready),
       .ingress_agent_ready        (ingress_agent_ready),
       .ingress_sweep_mask         (ingress_sweep_mask),
+      .ingress_table_wb_agents    (ingress_table_wb_agents),
       .sf_ingress_sweep_done_valid(sf_ingress_sweep_done_valid),
       .sf_ingress_sweep_done_mask (sf_ingress_sweep_done_mask),
       .ingress_regs_err_valid     (ingress_regs_err_valid),
@@ -263,6 +265,7 @@ module fau_home_top
       .table_data_release_slot    (table_data_release_slot),
       .ingress_agent_ready        (ingress_agent_ready),
       .ingress_sweep_mask         (ingress_sweep_mask),
+      .ingress_table_wb_agents    (ingress_table_wb_agents),
       .table_sf_sweep_mask        (table_sf_sweep_mask),
       .table_regs_err_valid       (table_regs_err_valid),
       .table_regs_err             (table_regs_err),
