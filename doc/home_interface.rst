@@ -352,8 +352,9 @@ specification states for its own reset.
   that agent's queue.
 * A sweep then removes the agent from every snoop filter entry. Until the
   sweep ends, the agent counts as holding nothing, and a request from the
-  agent is not accepted (the request channel waits, which holds every agent
-  for at most the sweep, about 140 cycles).
+  agent can be taken but is not started. The home holds at most two taken
+  requests in this way, after which the request channel waits. This holds
+  every agent for at most the sweep, about 140 cycles.
 
 These cases follow from the rules above:
 
@@ -370,8 +371,8 @@ These cases follow from the rules above:
   as an error.
 
 A request from an agent whose ready is low is an error (``NOT_READY``). An
-agent may send a request in the first cycle after its ready rises, and it is
-accepted once the sweep of its reset has ended.
+agent may send a request in the first cycle after its ready rises. It is
+started once the sweep of its reset has ended.
 
 Registers
 ---------
