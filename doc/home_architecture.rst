@@ -58,6 +58,31 @@ never depends on the valid of its own channel. Channels named ``*_done`` and
 ``*_result``, the release channels and the request buffer read port have no
 ready and are taken in the cycle they are valid.
 
+The external delays of the constraints leave no time for a path from an input
+port to an output port, and a path that crosses a unit boundary must fit in
+one cycle together with the logic on both sides. The boundaries below are
+therefore cut by a register.
+
+============================  ===========================================
+Signal                        Cut
+============================  ===========================================
+agent channel readies         ingress flops and ``home_ready`` only
+``data_ingress_wbuf_free``    counted from the write buffer's slot flops
+``table_data_wb_ready``       high while the table's header stage is
+                              empty
+``data_table_wb``             two-entry header queue in the data path
+``ingress_data_wb``           beats come from the ingress FIFO and hold
+``home_agent_fill_valid``     agent ready registered per fill slot from
+                              the port
+``home_agent_snp_valid``      agent ready registered from the port beside
+                              the snoop register
+============================  ===========================================
+
+The fill and snoop channels register the agent ready themselves because
+``ingress_agent_ready`` fans out to every unit and arrives too late for an
+output port. Both copies hold the ready of the cycle before, as
+``ingress_agent_ready`` does.
+
 The request buffer read port (``table_ingress_rb_rd_entry`` to
 ``ingress_table_rb_rd``) is combinational and reads the entry written by an
 earlier cycle.
@@ -65,12 +90,23 @@ earlier cycle.
 Requests and per-line queues
 ----------------------------
 
-Ingress accepts a request when a request buffer entry is free, the table can
-take it (``table_ingress_req_ready``), ``home_ready`` is high and the
-requesting agent is ready and not in ``ingress_sweep_mask``. A reserved
-opcode or a request from a not-ready agent is taken, logged and dropped. An
-accepted request is written to its buffer entry and passed to the table in the
-same cycle.
+Ingress takes requests and CompAcks into a two-entry skid queue each
+(``fau_home_ingress_skid``), and takes them whenever the queue has room and
+``home_ready`` is high. The agent's ready is recorded as the transfer is
+taken. A request leaves the queue, or passes straight from the channel when
+the queue is empty, once a request buffer entry is free, the table can take it
+(``table_ingress_req_ready``) and its agent is not in ``ingress_sweep_mask``.
+A request with a reserved opcode, or from an agent whose ready was low when it
+was taken, is logged and dropped. A request that leaves is written to its
+buffer entry and passed to the table in the same cycle. If its agent's ready
+falls while it waits in the queue, it is passed on with ``gone`` set, as a
+request in the buffer would be.
+
+A CompAck goes to the table in the cycle it is taken unless an older one
+waits. A CompAck whose agent's ready falls while it waits is dropped without a
+log entry, because the transaction of a reset requester completes without it.
+The error report of ingress takes one entry a cycle, a request ahead of a
+CompAck ahead of a write-back beat, and the others wait in their queues.
 
 The table compares the line with every active entry. On a hit the request is
 linked behind the tail of that entry's queue (a next pointer per request
@@ -97,7 +133,7 @@ overlap.
    A newly allocated entry is loaded into the lookup port in its allocation
    cycle when no other entry waits for the port.
    The result carries the entry (state and holders, agents in
-   ``ingress_sweep_mask`` removed), the way, and whether the way was a hit, a
+   ``table_sf_sweep_mask`` removed), the way, and whether the way was a hit, a
    free way, a victim or none. The transaction keeps this entry as its
    recorded entry until it ends.
 2. Decide by the grant table of the specification. Send a snoop job to the
@@ -131,12 +167,41 @@ overlap.
    request of the queue starts.
 
 A write-back pool transaction looks its line up without ``alloc``. A hit whose
-owner is the writer clears the entry, anything else is a ``WB_OWNER`` error.
+owner is the writer clears the entry, anything else is a ``WB_OWNER`` error
+(not logged for a writer whose ready is low).
 An eviction transaction starts with the victim's recorded entry from the
 requester's result, sends INVALIDATE to its holders, copies an owner's hit
 data to a write buffer slot and writes it to memory, waits for an owner's
 write-back on a miss, then writes the way as INVALID and hands it to the
 requester that chose it.
+
+Write-backs of a reset agent
+----------------------------
+
+A write-back header reaches the header stage two or three cycles after its
+beat 1 was taken, so its agent can be reset in between. The data path
+abandons a write-back that is still open when the ready falls, so every
+header of a reset agent is already in the data path's header register or the
+header stage in the cycle the agent's bit rises in ``ingress_sweep_mask``.
+Such a header is judged like any other, against what the agent held when its
+beats were taken. Three rules keep that state in place until the header has
+been judged:
+
+* The snoop filter sees the table's sweep view ``table_sf_sweep_mask``, which
+  is ``ingress_sweep_mask`` a cycle late and without every agent that has a
+  header in the data path's header register, in the header stage or in a
+  write-back pool lookup. The sweep does not start for such an agent and its
+  lookup results still name it, so a write-back pool lookup finds the agent as
+  owner and a transaction records it.
+* A transaction whose recorded owner is reset treats the owner's data as lost
+  (a snoop that is not answered, or an expected write-back that is cancelled)
+  only when no header of the owner is in the header register or the header
+  stage. Until then the owner stays recorded and its write-back can join. An
+  eviction keeps a reset owner in its recorded entry for the same reason.
+* A request transaction whose requester is reset does not end while a header
+  of the requester waits. A write-back of the requester kept before its
+  CompAck arrived is released unwritten. One that arrived after the CompAck is
+  written to memory if dirty.
 
 Snoop filter pipeline
 ---------------------
@@ -180,7 +245,7 @@ the waiting list (entry, set, age). When an update or claim release frees a
 way of a set, the oldest waiter of that set is woken and looked up again with
 priority, so later lookups cannot take the way first.
 
-Sweep. While ``ingress_sweep_mask`` is not zero and no sweep runs, the sweep
+Sweep. While ``table_sf_sweep_mask`` is not zero and no sweep runs, the sweep
 latches the mask and walks every set of every bank: read, clear the masked
 agents from the vectors of every way (an entry left with no holder, or an
 owner in the mask, becomes INVALID), write back. Claimed ways are swept too,
@@ -206,6 +271,23 @@ reports ``snoop_table_done`` with ``hit``, ``kept`` and ``lost``. A target
 whose ready falls counts as answered with a miss, and ``lost`` is set if it
 had not answered a hit.
 
+Write-back intake
+-----------------
+
+Write-back beats are checked as they are taken from the channel, against the
+write-back open there, and wait with their result in a two-entry FIFO in
+ingress. A beat 0 whose agent's ready falls before its beat 1 is taken is
+abandoned at the channel. Beat 0 waits in a hold register until its beat 1
+reaches the head of the FIFO, and the two then go to the data path in
+consecutive transfers, so the data path only sees whole write-backs. While a
+write-back is open at the channel, the channel's ready also waits until the
+write buffer has a free line for it and for every write-back ahead of it in
+ingress (``data_ingress_wbuf_free``). A full write buffer therefore holds
+beat 1 at the channel. The channel also waits while two whole write-backs
+have not reached the line table, because a write-back is judged against the
+line's transaction when its header arrives there and must not wait long after
+its agent could have been reset.
+
 Data path
 ---------
 
@@ -214,7 +296,15 @@ read data and snoop hit data. The write buffer has 16 slots, taken by a
 write-back at its beat 0 and by the copy engine. The fill sender reads a fill
 command's source one beat per cycle and sends beat 0 and beat 1 in
 consecutive transfers. A command that finds the command queue empty is read
-in the cycle it arrives. If the agent's ready falls, the fill is dropped.
+in the cycle it arrives. If the agent's ready falls, the fill is dropped. A
+fill whose agent is in ``ingress_sweep_mask`` is dropped as well, because the
+table decides no fill for such an agent, so the fill was decided before the
+agent's reset and may have waited in a queue through it.
+
+A write-back's two beats are written to its slot, and the header goes into a
+two-entry queue for the table. Beat 1 waits only for room in that queue. The
+table takes a header only while its header stage is empty, one header every
+two cycles at most, which is the rate of two-beat write-backs.
 
 Memory interface
 ----------------

@@ -66,7 +66,12 @@ module fau_home_table_chk
     input home_newreq_t          ingress_table_req,
     input logic                  head_rd_valid_q,
     input logic [HOME_REQ_W-1:0] head_rd_entry_q,
-    input logic                  alloc_req
+    input logic                  alloc_req,
+
+    // agent reset
+    input logic [HOME_AGENTS-1:0] ingress_agent_ready,
+    input logic [HOME_AGENTS-1:0] table_sf_sweep_mask,
+    input logic [HOME_AGENTS-1:0] wb_held
 );
 
   localparam int unsigned WB_WAIT_LIMIT = 4096;
@@ -292,6 +297,11 @@ module fau_home_table_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     alloc_req |-> order_wait_q[req1_entry] && !new_overtakes);
 
+  // a write-back header of a reset agent is judged before the snoop filter drops the agent
+  a_sweep_after_headers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (table_sf_sweep_mask & wb_held & ~ingress_agent_ready) == '0);
+
   // verilator lint_on SYNCASYNCNET
 
 endmodule
@@ -352,5 +362,8 @@ bind fau_home_table fau_home_table_chk u_fau_home_table_chk (
     .ingress_table_req          (ingress_table_req),
     .head_rd_valid_q            (head_rd_valid_q),
     .head_rd_entry_q            (head_rd_entry_q),
-    .alloc_req                  (alloc_req)
+    .alloc_req                  (alloc_req),
+    .ingress_agent_ready        (ingress_agent_ready),
+    .table_sf_sweep_mask        (table_sf_sweep_mask),
+    .wb_held                    (wb_held)
 );
