@@ -154,7 +154,7 @@ Layout runs
 -----------
 
 The full-size block synthesizes to about 437,000 cells and the reduced-size
-block to about 173,000, both far beyond what the flow routes in an hour on the
+block to about 177,000, both far beyond what the flow routes in an hour on the
 project's machines. ``make pnr`` therefore lays out the reduced-size build one
 module at a time, and the store one submodule at a time, because its line-wide
 paths do not shrink with the table sizes. Each module is a run of its own,

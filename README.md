@@ -112,27 +112,27 @@ the requirements.
 | cover points of the test plan | every point reached or excluded with a reason | every point reached, 31 excluded | `make coverage` |
 | protocol model `fau_home` | no violation | 412,115 states, no error | `make model` |
 | pipeline model `fau_pipe` | no violation | 677,724 states, no error | `make model` |
-| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | +262.7 ps (434,309 cells, 29 macros) | `make synth` |
-| gate-level netlist, reduced size, `directed_amoadd` seed 1 and `rand_amoadd_few_lines` seed 11 | pass | not run on this release, both passed on the RTL before the last changes | `make gates` |
+| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | +282.0 ps (436,624 cells, 29 macros) | `make synth` |
+| gate-level netlist, reduced size, `directed_amoadd` seed 1 and `rand_amoadd_few_lines` seed 11 | pass | not run on this release, both passed on the RTL before the scheduler, store and agent changes of the last two releases | `make gates` |
 | gate-level netlist from unknown state, control outputs after reset | known on every cycle | known on every cycle, `fau_ready` set | `make gates` |
 
 The figures were measured on this release, except the two gate-level tests
 in Verilator. `make model`, `make synth` and `make gates` were run again after
-the last changes to the scheduler and the store's bank arbitration. Both
-models gave the same state counts as before. The worst setup slack of
-`make synth` went from +160.1 ps to +262.7 ps and its cell count from 438,101
-to 434,309, with the port budgets of the current constraints. `make gates`
-synthesized the reduced-size netlist and passed the run from unknown state
-in Icarus. Its Verilator build of the netlist was stopped after 9 of 128
-files to keep memory free for other work, so `directed_amoadd` and
-`rand_amoadd_few_lines` were not run on this netlist, and their figure is
-from the RTL before those changes.
+the changes to the ALU's stall, the bank ranking, the scheduler's issue
+cancel, the partial sums' merge answer and the agent's slices. The models gave
+the same state counts as before. The worst setup slack of `make synth` went
+from +262.7 ps to +282.0 ps and its cell count from 434,309 to 436,624, most
+of the growth in the agent's slices. `make gates` synthesized the
+reduced-size netlist (176,910 cells) and passed the run from unknown state in
+Icarus. Its Verilator build of the netlist was not run, because the machine's
+memory was taken by other runs, so `directed_amoadd` and
+`rand_amoadd_few_lines` were not run on this netlist.
 
 ## Layout runs
 
 The whole block is too large for one layout run. The reduced-size build
-(`FAU_REDUCED=1`) synthesizes to 172,537 cells, the shipped build to
-434,309, and the flow routes about 30,000 cells an hour here. `make pnr`
+(`FAU_REDUCED=1`) synthesizes to 176,910 cells, the shipped build to
+436,624, and the flow routes about 30,000 cells an hour here. `make pnr`
 therefore lays out the reduced-size build module by module, one run after
 another: the scheduler, the synchronization unit, ingress, egress, the ALU,
 the agent and the register file as units, and the store as its five
@@ -184,21 +184,21 @@ same flow run as `make synth FAU_REDUCED=1`. Macros count as cells.
 | unit | cells, reduced | flops | macros | area (um2) | cells, shipped | flops | area (um2) |
 |------|------:|------:|-------:|-----------:|------:|------:|-----------:|
 | `fau_ingress` | 10,612 | 1,596 | 9 | 3,535.8 | 11,820 | 1,772 | 4,120.4 |
-| `fau_sched` | 13,935 | 1,681 | 0 | 1,814.0 | 103,113 | 10,398 | 12,663.4 |
-| `fau_alu` | 10,117 | 1,828 | 0 | 1,497.6 | 11,023 | 1,875 | 1,603.4 |
-| `fau_store` | 79,641 | 7,698 | 16 | 22,629.1 | 162,219 | 19,051 | 33,249.5 |
-| `fau_store_tags` (tags and state) | 9,928 | 1,368 | 8 | 3,121.3 | 41,018 | 6,425 | 7,410.8 |
-| `fau_store_banks` | 7,631 | 59 | 8 | 11,722.4 | 7,948 | 59 | 11,735.3 |
-| `fau_store_fill` | 6,526 | 1,136 | 0 | 918.4 | 6,624 | 1,142 | 934.1 |
-| `fau_store_partial` | 18,198 | 1,681 | 0 | 2,285.3 | 49,095 | 4,996 | 6,030.9 |
-| `fau_store_out` (outbound path) | 37,358 | 3,454 | 0 | 4,581.6 | 57,534 | 6,429 | 7,138.4 |
-| `fau_agent` | 4,885 | 1,134 | 2 | 1,196.2 | 18,811 | 3,563 | 3,051.1 |
-| `fau_sync` | 18,554 | 3,144 | 2 | 4,257.9 | 91,988 | 10,133 | 13,743.6 |
-| `fau_egress` | 17,487 | 3,442 | 0 | 2,501.8 | 17,259 | 3,442 | 2,485.6 |
+| `fau_sched` | 13,965 | 1,681 | 0 | 1,818.7 | 101,925 | 10,398 | 12,494.2 |
+| `fau_alu` | 9,750 | 1,836 | 0 | 1,443.1 | 10,000 | 1,883 | 1,495.2 |
+| `fau_store` | 78,891 | 7,706 | 16 | 22,532.8 | 160,879 | 19,062 | 33,157.1 |
+| `fau_store_tags` (tags and state) | 9,927 | 1,368 | 8 | 3,120.1 | 40,765 | 6,425 | 7,414.9 |
+| `fau_store_banks` | 7,677 | 59 | 8 | 11,712.3 | 7,844 | 59 | 11,732.9 |
+| `fau_store_fill` | 6,266 | 1,138 | 0 | 866.4 | 6,622 | 1,144 | 927.7 |
+| `fau_store_partial` | 17,682 | 1,687 | 0 | 2,255.0 | 48,114 | 5,005 | 5,943.3 |
+| `fau_store_out` (outbound path) | 37,339 | 3,454 | 0 | 4,579.1 | 57,534 | 6,429 | 7,138.4 |
+| `fau_agent` | 10,372 | 2,228 | 2 | 1,990.9 | 23,377 | 4,665 | 3,890.8 |
+| `fau_sync` | 18,601 | 3,144 | 2 | 4,261.0 | 93,118 | 10,133 | 13,825.3 |
+| `fau_egress` | 17,413 | 3,442 | 0 | 2,495.9 | 17,429 | 3,442 | 2,506.5 |
 | `fau_regs` | 17,271 | 3,033 | 0 | 2,373.5 | 18,032 | 3,037 | 2,431.6 |
-| `fau_top` | 172,537 | 23,567 | 29 | 39,811.8 | 434,309 | 53,285 | 73,356.3 |
+| `fau_top` | 176,910 | 24,677 | 29 | 40,457.7 | 436,624 | 54,406 | 73,928.7 |
 
-In the shipped build the scheduler's line table holds 88,946 of its cells. In
+In the shipped build the scheduler's line table holds 87,636 of its cells. In
 the reduced-size build the response queue of egress (16 responses in flops)
 and the region table of the register file are as large as the scheduler,
 because neither is scaled by `FAU_REDUCED`.
