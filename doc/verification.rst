@@ -207,40 +207,62 @@ usable line-table entries cannot do against eight ways.
 Mutants
 -------
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
-``rtl/`` and runs the row's test. The rows are deliberate test bugs, drawn by
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` (the FAU) and
+of ``dv/mutants/home_mutants.tsv`` (the home node) to a copy of ``rtl/`` and
+runs the row's test. The rows are deliberate test bugs, drawn by
 ``dv/mutants/draw.sh`` on random lines of the units, half of them in control
 logic. A mutant is killed only by a failing test, an assertion or the
 testbench's cycle watchdog. A build error or a wall-clock time-out is not a
 kill. Each row's test must pass on the unmutated design first. A row whose
 line has moved is applied where its old text now stands, and a row whose old
-text is gone is reported as such. A row may be waived only when the mutant is
-equivalent, with the reason in its test column, and at most two rows may be.
-Before the rows run, ``make mutant-equiv`` (``dv/mutants/equiv.sh``) proves
-every waived row equivalent. It applies the row to a copy of its file, renames
-the copy's module and runs ``dv/mutants/fau_<unit>_equiv.sby``, which drives
-the design and the copy with the same inputs from one reset and asserts that
-every output is equal, data while its valid is high. The proof is unbounded
-(k-induction) and is made at the full size. Registers without a reset start
-equal in both copies.
+text is gone is reported as such and leaves the table, with a new row drawn
+in its place.
 
-=========  ==================================================================
-Result     Rows
-=========  ==================================================================
-killed     29
-waived     1 (M26, an allocation clear of a bit that is already clear,
-           proved equivalent by ``fau_agent_equiv``, smtbmc bitwuzla,
-           k-induction depth 2)
-survived   0
-=========  ==================================================================
+A row that no test can kill is either proved equivalent or waived. A proved
+row carries ``equivalent:`` and its proof in the test column. Before the rows
+run, ``make mutant-equiv`` (``dv/mutants/equiv.sh``) proves every such row of
+both tables. It applies the row to a copy of its file, renames the copy's
+module and runs ``dv/mutants/<module>_equiv.sby``, which drives the design and
+the copy with the same inputs from one reset and asserts that every output is
+equal, data while its valid is high. The proofs are unbounded (k-induction)
+and are made at the full size. Registers without a reset start equal in both
+copies. A waived row carries ``waived:`` and its reason, and a table may hold
+at most two.
 
-M26 is not proved with eqy. eqy checks each partition from any state of the
-mutated copy, with matched registers as cut points, while M26 is equivalent
-only in states reachable from reset, where the beat bit of a free tracker is
-clear.
+==============  ==============================  ==================================
+Result          FAU                             home node
+==============  ==============================  ==================================
+killed          29                              25
+equivalent      1 (M26, ``fau_agent_equiv``)    4 (M12 and M14,
+                                                ``fau_home_table_txn_equiv``, M20,
+                                                ``fau_home_sf_sweep_equiv``, M31,
+                                                ``fau_home_data_fill_equiv``)
+waived          0                               1 (M08)
+survived        0                               0
+==============  ==============================  ==================================
 
-M21 and M25 left the table because the barrier logic they were drawn on was
-rewritten and their lines are gone. M31 and M32 were drawn in their place.
+M26 of the FAU is not proved with eqy. eqy checks each partition from any
+state of the mutated copy, with matched registers as cut points, while M26 is
+equivalent only in states reachable from reset, where the beat bit of a free
+tracker is clear. The proof of M12 and M14 of the home node assumes what the
+line table guarantees to a transaction (it starts only when idle, and grants
+and answers come only after a request), which was read from the line table's
+RTL and is not proved. It leaves out the transaction's ``outstanding``
+output, which only the line table's checker reads, and compares the way of a
+snoop filter update only on a write, the only case in which the snoop filter
+uses it. M08 of the home node sets, in the first cycle after reset, a flop
+that raises match bit 0 of the line table's CAMs for one cycle. No request,
+write-back header or victim can be present then, because every channel waits
+for ``home_ready``, and the two tests aimed at line 0 and set 0 after a reset
+pass with it. A proof of the whole line table from reset was not made, so the
+row is waived.
+
+Rows leave a table only when their line is gone. In the FAU's table, M21 and
+M25 left when the barrier logic was rewritten (M31 and M32 replaced them), and
+M01, M12 and M13 when the agent's write-back slice and the ALU's stall were
+changed (M33 to M35). In the home node's table, M07 did not build (M31
+replaced it), and M03 and M21 left when ingress and the line table's
+collection were changed (M32 and M33).
 
 Coverage
 --------

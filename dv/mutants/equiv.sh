@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # usage: equiv.sh [build folder] [mutant id ...]
-# Proves each waived mutant (or the named ones) of MUTANT_TABLE equivalent to the design from
+# Proves each row marked equivalent (or the named ones) of MUTANT_TABLE equivalent to the design from
 # reset: the row is applied to a copy of its file, the copy's module is renamed, and
 # <module>_equiv.sby compares the two.
 set -uo pipefail
@@ -56,9 +56,9 @@ prove_one() {
 if [[ $# -gt 0 ]]; then
   ids=("$@")
 else
-  mapfile -t ids < <(awk -F'\t' '$1 ~ /^M[0-9]+$/ && $7 ~ /^waived:/ {print $1}' "$table")
+  mapfile -t ids < <(awk -F'\t' '$1 ~ /^M[0-9]+$/ && $7 ~ /^equivalent:/ {print $1}' "$table")
 fi
-[[ ${#ids[@]} -gt 0 ]] || { echo "no waived mutants"; exit 0; }
+[[ ${#ids[@]} -gt 0 ]] || { echo "no equivalent mutants"; exit 0; }
 
 status=0
 for id in "${ids[@]}"; do

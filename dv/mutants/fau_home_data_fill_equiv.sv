@@ -10,7 +10,8 @@ module fau_home_data_fill_equiv
     input logic [HOME_BEAT_W-1:0] fb_fill_rdata,
     input logic [HOME_BEAT_W-1:0] wbuf_fill_rdata,
     input logic [HOME_AGENTS-1:0] agent_home_fill_ready,
-    input logic [HOME_AGENTS-1:0] ingress_agent_ready
+    input logic [HOME_AGENTS-1:0] agent_home_ready,
+    input logic [HOME_AGENTS-1:0] ingress_sweep_mask
 );
 
   localparam int unsigned SLOTS = 3;
@@ -59,7 +60,8 @@ module fau_home_data_fill_equiv
       .home_agent_fill_valid     (design_fill_valid),
       .home_agent_fill           (design_fill),
       .agent_home_fill_ready     (agent_home_fill_ready),
-      .ingress_agent_ready       (ingress_agent_ready)
+      .agent_home_ready          (agent_home_ready),
+      .ingress_sweep_mask        (ingress_sweep_mask)
   );
 
   fau_home_data_fill_mutant u_mutant (
@@ -82,7 +84,8 @@ module fau_home_data_fill_equiv
       .home_agent_fill_valid     (mutant_fill_valid),
       .home_agent_fill           (mutant_fill),
       .agent_home_fill_ready     (agent_home_fill_ready),
-      .ingress_agent_ready       (ingress_agent_ready)
+      .agent_home_ready          (agent_home_ready),
+      .ingress_sweep_mask        (ingress_sweep_mask)
   );
 
   // reset in the first cycle, free afterwards

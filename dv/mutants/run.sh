@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # usage: run.sh [build folder] [mutant id ...]
 # Results go to <build folder>/results.tsv as killed, survived, build-error,
-# timeout, line-gone, no-test or baseline-fails. Only a failing test, an
+# timeout, line-gone, no-test, baseline-fails, equivalent (proved by equiv.sh) or
+# waived (at most two per table). Only a failing test, an
 # assertion or a testbench watchdog on a test that passes unmutated is a kill.
 set -uo pipefail
 
@@ -111,7 +112,7 @@ fi
 # baselines first, unmutated: one build per testbench, then each test on it
 declare -A baseline
 declare -A bench_tests
-tests=$(cut -f7 <<< "$rows" | grep -v '^waived:' | sort -u)
+tests=$(cut -f7 <<< "$rows" | grep -vE '^(waived|equivalent):' | sort -u)
 for test in $tests; do
   block_file=$(awk -F'\t' -v t="$test" '$7 == t {print $3; exit}' <<< "$rows")
   if [[ $test == dv/unit/* ]]; then
@@ -158,8 +159,8 @@ done
 
 # mutants, a few at a time
 while IFS=$'\t' read -r id unit file line old new test; do
-  if [[ $test == waived:* ]]; then
-    printf '%s\twaived\t0\n' "$id" > "$build/$id.result"
+  if [[ $test == waived:* || $test == equivalent:* ]]; then
+    printf '%s\t%s\t0\n' "$id" "${test%%:*}" > "$build/$id.result"
     continue
   fi
   if [[ ${baseline[$test]} != passed ]]; then
@@ -182,5 +183,5 @@ while IFS=$'\t' read -r id unit _ _ _ _ test; do
 done <<< "$rows"
 
 awk -F'\t' 'NR > 1 {n[$2]++} END {for (r in n) printf "%s %d\n", r, n[r]}' "$results" | sort
-awk -F'\t' 'NR > 1 {rows++; if ($2 == "waived") waived++; else if ($2 != "killed") bad = 1}
+awk -F'\t' 'NR > 1 {rows++; if ($2 == "waived") waived++; else if ($2 != "killed" && $2 != "equivalent") bad = 1}
   END {exit bad || rows == 0 || waived > 2}' "$results"

@@ -637,9 +637,9 @@ module fau_home_sf_tb;
   endtask
 
   // reset and clearing, checked against the ready rise of the home node
-  localparam string ALL_TESTS[9] = '{
-      "random", "random_reset", "alloc_pair", "waiters", "waiters_other_sets", "replay", "sweep",
-      "sweep_race", "clear"
+  localparam string ALL_TESTS[10] = '{
+      "random", "random_reset", "alloc_pair", "waiters", "waiters_other_sets", "waiter_join_stream",
+      "replay", "sweep", "sweep_race", "clear"
   };
 
   task automatic run_test(string name);
@@ -652,6 +652,7 @@ module fau_home_sf_tb;
       "sweep": test_sweep();
       "sweep_race": test_sweep_race();
       "waiters_other_sets": test_waiters_other_sets();
+      "waiter_join_stream": test_waiter_join_stream();
       "clear": test_clear();
       default: env.error($sformatf("unknown test %s", name));
     endcase
@@ -882,6 +883,57 @@ module fau_home_sf_tb;
     run(SETTLE_CYCLES);
     for (int e = 8; e < 28; e++) env.entries[e].keep = 1'b0;
     drain("waiters_other_sets");
+  endtask
+
+  // a lookup that starts the waiting list of a full set, followed in every cycle by lookups of
+  // other sets, each of which must still take the bare pipeline from acceptance to result
+  task automatic test_waiter_join_stream();
+    int set;
+    int lte;
+    int unsigned accepted[HOME_LTE];
+    bit seen[HOME_LTE];
+    bit answered[HOME_LTE];
+    set = $urandom_range(0, HOME_SF_SETS - 1);
+    for (int w = 0; w < HOME_SF_WAYS; w++)
+      install(w, env.make_line(set, w), env.shared_by(w, w + 8));
+    for (int w = 0; w < HOME_SF_WAYS; w++) claim(w, env.make_line(set, w), 1'b1);
+
+    env.entries[8].keep = 1'b1;
+    env.push_lookup(8, env.make_line(set, 48), 1'b1);
+    for (int i = 0; i < 12; i++) begin
+      lte = 12 + i;
+      env.entries[lte].keep = 1'b1;
+      env.push_lookup(lte, env.make_line((set + 1 + i) % HOME_SF_SETS, 1), 1'b1);
+    end
+
+    for (int c = 0; c < 40; c++) begin
+      step();
+      for (int i = 0; i < 12; i++) begin
+        lte = 12 + i;
+        if (!seen[lte] && env.m_pending[lte]) begin
+          seen[lte] = 1'b1;
+          accepted[lte] = env.cycle;
+        end
+        if (seen[lte] && !answered[lte] && env.result_count[lte] != 0) begin
+          answered[lte] = 1'b1;
+          if (env.cycle - accepted[lte] > 3) begin
+            env.error($sformatf("lookup %0d behind a joining waiter took %0d cycles from acceptance to result, expected 3",
+                                lte, env.cycle - accepted[lte]));
+          end
+        end
+      end
+    end
+    for (int i = 0; i < 12; i++) begin
+      if (env.result_count[12 + i] != 1) env.error($sformatf("lookup %0d got no result", 12 + i));
+    end
+    if (env.result_count[8] != 1 || env.last_result[8].kind != HOME_WAY_NONE)
+      env.error("the lookup of the full set was not told to wait");
+
+    for (int w = 0; w < HOME_SF_WAYS; w++) env.give_back(w);
+    run(SETTLE_CYCLES);
+    env.entries[8].keep = 1'b0;
+    for (int e = 12; e < 24; e++) env.entries[e].keep = 1'b0;
+    drain("waiter_join_stream");
   endtask
 
   // a way of the set is cleared while a lookup of the set is between read and compare
