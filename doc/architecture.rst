@@ -295,9 +295,14 @@ fill write, victim or release read, fold access. An access refused for two
 cycles raises its bit in ``store_sched_bank_hold`` for one cycle, and the
 scheduler issues no op to that bank in that cycle. In the cycle after a snoop,
 fill, victim, release or fold access was refused and none of them was granted,
-they also rank above the ALU read. Against ALU traffic alone, a snoop, fill,
-victim, release or fold access is then refused for at most 7 cycles in a row
-and an ALU read for at most 4. While a snoop is open, from
+they also rank above the ALU read. The outbound path also tells the banks one
+cycle ahead which banks its snoop read will request. Those banks refuse the ALU
+read in that cycle unless it was refused in the cycle before, so a snoop read
+loses its first cycle only to an ALU write or to an ALU read already waiting.
+A snoop read that waits for the fold of its line is announced in the last
+cycle of the fold. Against ALU traffic alone, a snoop, fill, victim, release
+or fold access is then refused for at most 7 cycles in a row and an ALU read
+for at most 4. While a snoop is open, from
 its arrival at the scheduler to ``store_sched_snoop_done``, the scheduler also
 issues no op to the four banks of the snooped set. ALU reads and writes
 outrank the snoop read, and a hot row in one of those banks would otherwise

@@ -85,6 +85,7 @@ module fau_store
   fau_loc_t  [       FILL_SLOTS-1:0]                 pend_loc;
   logic      [       FILL_SLOTS-1:0]                 pend;
   logic      [        NUM_BANKS-1:0]                 snp_req;
+  logic      [        NUM_BANKS-1:0]                 snp_next_req;
   logic      [       BANK_ROW_W-1:0]                 snp_row;
   logic      [        NUM_BANKS-1:0]                 snp_gnt;
   logic      [        NUM_BANKS-1:0]                 fill_req;
@@ -114,6 +115,8 @@ module fau_store
   logic                                              snp_readout;
   logic                                              fold_busy;
   fau_loc_t                                          fold_busy_loc;
+  logic                                              fold_next_busy;
+  fau_loc_t                                          fold_next_loc;
   logic      [        NUM_BANKS-1:0]                 fold_req;
   logic                                              fold_we;
   logic      [       BANK_ROW_W-1:0]                 fold_row;
@@ -187,6 +190,7 @@ module fau_store
       .alu_rd_block(store_alu_rd_block),
       .alu_rd_data (store_alu_rd_data),
       .snp_req     (snp_req),
+      .snp_next_req(snp_next_req),
       .snp_row     (snp_row),
       .snp_gnt     (snp_gnt),
       .fill_req    (fill_req),
@@ -239,6 +243,7 @@ module fau_store
       .dirty_loc         (dirty_loc),
       .dirty             (dirty),
       .snp_req           (snp_req),
+      .snp_next_req      (snp_next_req),
       .snp_row           (snp_row),
       .snp_gnt           (snp_gnt),
       .wb_req            (wb_req),
@@ -253,6 +258,8 @@ module fau_store
       .partial_snp_split (partial_snp_split),
       .fold_busy         (fold_busy),
       .fold_busy_loc     (fold_busy_loc),
+      .fold_next_busy    (fold_next_busy),
+      .fold_next_loc     (fold_next_loc),
       .snp_readout       (snp_readout),
       .install_valid     (install_valid),
       .install_loc       (install_loc),
@@ -278,41 +285,43 @@ module fau_store
   );
 
   fau_store_partial u_partial (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .merge_valid  (merge_valid),
-      .merge_loc    (merge_loc),
-      .merge_size   (merge_size),
-      .merge_offset (merge_offset),
-      .merge_addend (merge_addend),
-      .query_set    (query_set),
-      .query_partial(query_partial),
-      .merge_fits   (merge_fits),
-      .victim_valid (victim_valid),
-      .victim_loc   (victim_loc),
-      .release_valid(sched_store_release_valid),
-      .release_loc  (sched_store_release.loc),
-      .snoop_valid  (sched_store_snoop_valid),
-      .snoop_loc    (sched_store_snoop.loc),
-      .wb_loc       (partial_wb_loc),
-      .wb_acc       (partial_wb_acc),
-      .wb_split     (partial_wb_split),
-      .wb_free      (readout_valid),
-      .snp_loc      (partial_snp_loc),
-      .snp_acc      (partial_snp_acc),
-      .snp_split    (partial_snp_split),
-      .snp_free     (snp_readout),
-      .fold_valid   (sched_store_fold_valid),
-      .fold_loc     (sched_store_fold),
-      .fold_done    (store_sched_fold_done),
-      .fold_busy    (fold_busy),
-      .fold_busy_loc(fold_busy_loc),
-      .bank_req     (fold_req),
-      .bank_we      (fold_we),
-      .bank_row     (fold_row),
-      .bank_wdata   (fold_wdata),
-      .bank_gnt     (fold_gnt),
-      .bank_rdata   (bank_rdata)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .merge_valid   (merge_valid),
+      .merge_loc     (merge_loc),
+      .merge_size    (merge_size),
+      .merge_offset  (merge_offset),
+      .merge_addend  (merge_addend),
+      .query_set     (query_set),
+      .query_partial (query_partial),
+      .merge_fits    (merge_fits),
+      .victim_valid  (victim_valid),
+      .victim_loc    (victim_loc),
+      .release_valid (sched_store_release_valid),
+      .release_loc   (sched_store_release.loc),
+      .snoop_valid   (sched_store_snoop_valid),
+      .snoop_loc     (sched_store_snoop.loc),
+      .wb_loc        (partial_wb_loc),
+      .wb_acc        (partial_wb_acc),
+      .wb_split      (partial_wb_split),
+      .wb_free       (readout_valid),
+      .snp_loc       (partial_snp_loc),
+      .snp_acc       (partial_snp_acc),
+      .snp_split     (partial_snp_split),
+      .snp_free      (snp_readout),
+      .fold_valid    (sched_store_fold_valid),
+      .fold_loc      (sched_store_fold),
+      .fold_done     (store_sched_fold_done),
+      .fold_busy     (fold_busy),
+      .fold_busy_loc (fold_busy_loc),
+      .fold_next_busy(fold_next_busy),
+      .fold_next_loc (fold_next_loc),
+      .bank_req      (fold_req),
+      .bank_we       (fold_we),
+      .bank_row      (fold_row),
+      .bank_wdata    (fold_wdata),
+      .bank_gnt      (fold_gnt),
+      .bank_rdata    (bank_rdata)
   );
 
   // install pulse

@@ -14,6 +14,7 @@ module fau_store_banks
     output logic           [NUM_BANKS-1:0] alu_rd_block,
 
     input  logic [ NUM_BANKS-1:0] snp_req,
+    input  logic [ NUM_BANKS-1:0] snp_next_req = '0,
     input  logic [BANK_ROW_W-1:0] snp_row,
     output logic [ NUM_BANKS-1:0] snp_gnt,
 
@@ -129,9 +130,12 @@ module fau_store_banks
 
   assign alu_rd_data = bank_rdata[alu_rd_bank_q];
 
-  // the alu keeps its own copy of the next cycle's blocked banks
-  assign store_refused_d = (snp_refused | fill_refused | wb_refused | fold_refused)
-                         & ~(snp_gnt | fill_gnt | wb_gnt | fold_gnt);
+  // The alu keeps its own copy of the next cycle's blocked banks. An announced
+  // snoop read blocks the bank unless the alu read of the bank was just refused,
+  // which would stretch that read past its own bound.
+  assign store_refused_d = ((snp_refused | fill_refused | wb_refused | fold_refused)
+                         & ~(snp_gnt | fill_gnt | wb_gnt | fold_gnt))
+                         | (snp_next_req & ~alu_rd_refused);
   assign alu_rd_block = store_refused_d;
 
   // bank hold after two refusals in a row, then the streak restarts

@@ -17,6 +17,7 @@ module fau_store_out
     input  logic     dirty,
 
     output logic [ NUM_BANKS-1:0]                 snp_req,
+    output logic [ NUM_BANKS-1:0]                 snp_next_req,
     output logic [BANK_ROW_W-1:0]                 snp_row,
     input  logic [ NUM_BANKS-1:0]                 snp_gnt,
     output logic [ NUM_BANKS-1:0]                 wb_req,
@@ -32,6 +33,8 @@ module fau_store_out
     input logic [7:0] partial_snp_split,
     input logic fold_busy,
     input fau_loc_t fold_busy_loc,
+    input logic fold_next_busy,
+    input fau_loc_t fold_next_loc,
     output logic snp_readout,
 
     input logic     install_valid,
@@ -194,6 +197,9 @@ module fau_store_out
   logic                                    wb_loss_first_q;
 
   logic                                    snp_fold_wait;
+  logic     [WORDPAIRS-1:0]                snp_need_d;
+  fau_loc_t                                snp_loc_d;
+  logic                                    snp_fold_wait_d;
   logic     [    ROW_W-1:0]                wb_sum          [WORDPAIRS];
   logic     [    ROW_W-1:0]                snp_sum         [WORDPAIRS];
 
@@ -266,6 +272,20 @@ module fau_store_out
             wb_gnt[bank_of(rd_q[r].req.loc, wp[1:0])] &&
             bank_reader[bank_of(rd_q[r].req.loc, wp[1:0])] == 1'(r);
       end
+    end
+  end
+
+  // The banks see next cycle's snoop requests one cycle ahead and refuse the
+  // alu read of those banks from a flop. Otherwise an alu read of the bank wins
+  // the first cycle of the snoop read, which costs the snoop budget a cycle.
+  assign snp_need_d = snoop_valid ? '1 : (snp_need_q & ~snp_granted);
+  assign snp_loc_d = snoop_valid ? snoop_loc : snp_loc_q;
+  assign snp_fold_wait_d = fold_next_busy && fold_next_loc == snp_loc_d;
+
+  always_comb begin
+    snp_next_req = '0;
+    for (int wp = 0; wp < WORDPAIRS; wp++) begin
+      if (snp_need_d[wp] && !snp_fold_wait_d) snp_next_req[bank_of(snp_loc_d, wp[1:0])] = 1'b1;
     end
   end
 

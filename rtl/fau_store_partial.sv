@@ -34,6 +34,8 @@ module fau_store_partial
     output logic     fold_done,
     output logic     fold_busy,
     output fau_loc_t fold_busy_loc,
+    output logic     fold_next_busy,
+    output fau_loc_t fold_next_loc,
 
     output logic [ NUM_BANKS-1:0]            bank_req,
     output logic                             bank_we,
@@ -223,6 +225,10 @@ module fau_store_partial
   assign fold_cancel = snoop_valid && snoop_loc == cur_loc
                      && (fold_state_q == FOLD_READ || fold_state_q == FOLD_SUM);
   assign fold_finish = (fold_state_q == FOLD_WRITE) && ((fold_need_q & ~fold_granted) == '0);
+
+  // busy and location of the next cycle, for the snoop read announcement
+  assign fold_next_busy = fold_start || (fold_busy && !fold_finish && !fold_cancel);
+  assign fold_next_loc = fold_start ? loc_q[start_slot] : cur_loc;
 
   always_comb begin
     bank_req = '0;

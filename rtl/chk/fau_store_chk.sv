@@ -21,6 +21,7 @@ module fau_store_chk
     input logic alu_store_wr_valid,
     input fau_bank_wr_t alu_store_wr,
     input logic [NUM_BANKS-1:0] snp_req,
+    input logic [NUM_BANKS-1:0] snp_next_req,
     input logic [NUM_BANKS-1:0] snp_gnt,
     input logic [NUM_BANKS-1:0] fill_req,
     input logic [NUM_BANKS-1:0] fill_gnt,
@@ -268,6 +269,10 @@ module fau_store_chk
     store_alu_rd_gnt == (alu_store_rd_valid && !alu_wr_bank[alu_store_rd_addr.bank]
                          && !rd_block[alu_store_rd_addr.bank]));
 
+  // snoop read announced a cycle ahead
+  a_snp_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> snp_req == $past(snp_next_req));
+
   // landing buffer and outbound path
   a_fill_after_readout :
   assert property (@(posedge clk) disable iff (!rst_n) install_valid |-> !install_pend);
@@ -329,6 +334,7 @@ bind fau_store fau_store_chk u_fau_store_chk (
     .alu_store_wr_valid            (alu_store_wr_valid),
     .alu_store_wr                  (alu_store_wr),
     .snp_req                       (snp_req),
+    .snp_next_req                  (snp_next_req),
     .snp_gnt                       (snp_gnt),
     .fill_req                      (fill_req),
     .fill_gnt                      (fill_gnt),
