@@ -14,7 +14,7 @@ module fau_store_banks
     output logic           [NUM_BANKS-1:0] alu_rd_block,
 
     input  logic [ NUM_BANKS-1:0] snp_req,
-    input  logic [ NUM_BANKS-1:0] snp_next_req = '0,
+    input  logic [ NUM_BANKS-1:0] snp_next_req,
     input  logic [BANK_ROW_W-1:0] snp_row,
     output logic [ NUM_BANKS-1:0] snp_gnt,
 

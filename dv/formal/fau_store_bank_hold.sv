@@ -8,6 +8,7 @@ module fau_store_bank_hold
     input fau_issue_t    sched_alu_issue,
     input fau_req_flit_t ingress_alu_rd_flit,
 
+    input logic [ NUM_BANKS-1:0]                 snp_next_req,
     input logic [ NUM_BANKS-1:0]                 snp_req,
     input logic [BANK_ROW_W-1:0]                 snp_row,
     input logic [ NUM_BANKS-1:0]                 fill_req,
@@ -123,6 +124,7 @@ module fau_store_bank_hold
       .alu_rd_gnt  (store_alu_rd_gnt),
       .alu_rd_block(store_alu_rd_block),
       .alu_rd_data (store_alu_rd_data),
+      .snp_next_req(snp_next_req),
       .snp_req     (snp_req),
       .snp_row     (snp_row),
       .snp_gnt     (snp_gnt),
@@ -183,6 +185,18 @@ module fau_store_bank_hold
     end
     if (sched_alu_issue_valid && !sched_alu_issue.recheck)
       assume (ingress_alu_rd_flit.hdr.opcode <= OP_WAITNE);
+  end
+
+  // the outbound path announces its snoop read one cycle ahead
+  logic [NUM_BANKS-1:0] snp_next_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snp_next_q <= '0;
+    else snp_next_q <= snp_next_req;
+  end
+
+  always_comb begin
+    if (rst_n && started_q) assume (snp_req == snp_next_q);
   end
 
   // one requester and bank are watched, any of them
