@@ -231,6 +231,7 @@ module fau_home_table
   logic            [         LTE-1:0]                  update_evict;
   logic            [         LTE-1:0][   UPDATE_W-1:0] update_data;
   logic            [         LTE-1:0]                  update_gnt;
+  logic            [         LTE-1:0]                  own_wait;
   logic            [         LTE-1:0]                  update_taken;
   logic            [         LTE-1:0]                  victim_want;
   logic            [         LTE-1:0][HOME_LINE_W-1:0] victim_line;
@@ -754,6 +755,7 @@ module fau_home_table
         .wb_join(wb_join[i]),
         .wb_keep(wb_keep[i]),
         .wb_hold(wb_hold[i]),
+        .own_wait(own_wait[i]),
         .ack_match(ack1_valid_q && ack_match[i]),
         .ack_agent(ack1_agent_q),
         .ack_hit(ack_hit[i]),
@@ -763,8 +765,7 @@ module fau_home_table
         .done_want(done_want[i]),
         .finish_gnt(finish_gnt[i]),
         .wb_stage_valid(wb1_valid_q),
-        .wb_in_valid(data_table_wb_valid),
-        .wb_in_agent(data_table_wb.agent),
+        .wb_agents(ingress_table_wb_agents),
         .busy(txn_busy[i]),
         .is_req(txn_req[i]),
         .outstanding(txn_outstanding[i]),

@@ -88,12 +88,12 @@ module fau_home_table_txn
     input  home_wb_hdr_t                    wb_hdr,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                            wb_stage_valid,
-    input  logic                            wb_in_valid,
-    input  logic         [HOME_AGENT_W-1:0] wb_in_agent,
+    input  logic         [ HOME_AGENTS-1:0] wb_agents,
     input  logic                            wb_take,
     output logic                            wb_join,
     output logic                            wb_keep,
     output logic                            wb_hold,
+    output logic                            own_wait,
     input  logic                            ack_match,
     input  logic         [HOME_AGENT_W-1:0] ack_agent,
     output logic                            ack_hit,
@@ -224,6 +224,9 @@ module fau_home_table_txn
   logic                              req_pending;
   logic                              owner_lost;
   logic                              own_after_ack_q;
+  logic                              wb_keep_run;
+  logic                              wb_keep_drain;
+  logic                              wb_other;
 
   // decision inputs
   logic                              decide;
@@ -292,11 +295,10 @@ module fau_home_table_txn
   ) == info_q.agent);
 
   // collection state
-  // a reset agent's write-back header that is still on its way from the data path was taken
+  // a reset agent's write-back header that is still on its way from the port was taken whole
   // before the reset, so the owner's data counts as lost only once no header of it is left
-  assign owner_pending = (wb_in_valid && (wb_in_agent == owner_q)) ||
-      (wb_stage_valid && (wb_hdr.agent == owner_q));
-  assign req_pending = (wb_in_valid && (wb_in_agent == info_q.agent)) ||
+  assign owner_pending = wb_agents[owner_q] || (wb_stage_valid && (wb_hdr.agent == owner_q));
+  assign req_pending = wb_agents[info_q.agent] ||
       (wb_stage_valid && (wb_hdr.agent == info_q.agent));
   assign owner_dead = owner_reset_q || !owner_live;
   assign owner_lost = owner_dead && !owner_pending;
@@ -328,9 +330,20 @@ module fau_home_table_txn
                                                    T_RELEASED, T_RUN});
   assign wb_join = wb_match && judge && owned && (owner_q == wb_hdr.agent) && !wb_got_q &&
       !wb_cancel_q;
-  assign wb_keep = wb_match && judge && !wb_join && (kind_q == K_REQ) && (state_q == T_RUN) &&
+  assign wb_keep_run = wb_match && judge && !wb_join && (kind_q == K_REQ) && (state_q == T_RUN) &&
       op_own && fill_issued_q && !own_got_q && (wb_hdr.agent == info_q.agent);
-  assign wb_hold = wb_match && !judge;
+
+  // A requester reset after its CompAck can still have a whole write-back of the line on its
+  // way. The entry waits for it in the drain and writes it to memory, because the final update
+  // drops the requester and a header judged later would find no owner. A header of another
+  // agent held here ends the wait, since the awaited one may be queued behind it.
+  assign wb_other = wb_match && (wb_hdr.agent != info_q.agent);
+  assign own_wait = (kind_q == K_REQ) && op_own && ack_got_q && !own_got_q && req_gone &&
+      req_pending && !wb_other && (state_q == T_DRAIN || state_q == T_UPDATE);
+  assign wb_keep_drain = wb_match && (kind_q == K_REQ) && op_own && ack_got_q && !own_got_q &&
+      req_gone && (wb_hdr.agent == info_q.agent) && (state_q == T_DRAIN || state_q == T_UPDATE);
+  assign wb_keep = wb_keep_run || wb_keep_drain;
+  assign wb_hold = wb_match && !judge && !wb_keep_drain;
 
   assign ack_hit = ack_match && (kind_q == K_REQ) && (state_q == T_RUN) && fill_issued_q &&
       !ack_got_q && (ack_agent == info_q.agent);
@@ -418,7 +431,7 @@ module fau_home_table_txn
       update_evict = 1'b1;
     end
   end
-  assign update_want = (state_q == T_UPDATE) || (state_q == T_RELEASE);
+  assign update_want = (state_q == T_UPDATE && !own_wait) || (state_q == T_RELEASE);
 
   assign done_want = (state_q == T_DONE);
   assign busy = (state_q != T_IDLE);
@@ -476,8 +489,11 @@ module fau_home_table_txn
         T_RELEASE: if (update_gnt) state_q <= T_RELEASED;
         T_RELEASED: if (update_taken) state_q <= skip_q ? T_DONE : T_LOOKUP;
         T_RUN: if (collected) state_q <= T_DRAIN;
-        T_DRAIN: if (drained) state_q <= update_need_q ? T_UPDATE : T_DONE;
-        T_UPDATE: if (update_gnt) state_q <= T_UPDATED;
+        T_DRAIN: if (drained && !own_wait) state_q <= update_need_q ? T_UPDATE : T_DONE;
+        T_UPDATE: begin
+          if (own_wait) state_q <= T_DRAIN;
+          else if (update_gnt) state_q <= T_UPDATED;
+        end
         T_UPDATED: if (update_taken) state_q <= T_DONE;
         T_DONE: if (finish_gnt) state_q <= T_IDLE;
         default: state_q <= T_IDLE;
@@ -728,6 +744,13 @@ module fau_home_table_txn
         own_write_q    <= own_got_q && own_dirty_q && own_apply;
         own_release_q  <= own_got_q && !(own_dirty_q && own_apply);
         own_applied_q  <= own_got_q;
+      end
+
+      // kept in the drain after the CompAck, so it always applies
+      if (wb_take && wb_keep_drain) begin
+        own_write_q   <= wb_hdr.dirty;
+        own_release_q <= !wb_hdr.dirty;
+        own_applied_q <= 1'b1;
       end
 
       if (copy_gnt) begin

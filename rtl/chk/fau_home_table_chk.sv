@@ -58,15 +58,17 @@ module fau_home_table_chk
     input logic [  HOME_LTE-1:0] finish_gnt,
     input logic                  wb1_valid_q,
     input logic                  wb_go,
+    input logic                  wb_drop,
+    input logic [  HOME_LTE-1:0] own_wait,
     input logic                  lookup_direct_gnt,
     input logic [HOME_LTE_W-1:0] lookup_direct_lte,
 
     // request starts
-    input logic                  ingress_table_req_valid,
-    input home_newreq_t          ingress_table_req,
-    input logic                  head_rd_valid_q,
-    input logic [HOME_REQ_W-1:0] head_rd_entry_q,
-    input logic                  alloc_req,
+    input logic                          ingress_table_req_valid,
+    input home_newreq_t                  ingress_table_req,
+    input logic                          head_rd_valid_q,
+    input logic         [HOME_REQ_W-1:0] head_rd_entry_q,
+    input logic                          alloc_req,
 
     // agent reset
     input logic [HOME_AGENTS-1:0] ingress_agent_ready,
@@ -302,6 +304,11 @@ module fau_home_table_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (table_sf_sweep_mask & wb_held & ~ingress_agent_ready) == '0);
 
+  // a whole write-back awaited by the entry of its reset requester is taken, never dropped
+  a_own_wb_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wb1_valid_q && ((wb_match & own_wait) != '0) |-> wb_go && !wb_drop);
+
   // verilator lint_on SYNCASYNCNET
 
 endmodule
@@ -356,6 +363,8 @@ bind fau_home_table fau_home_table_chk u_fau_home_table_chk (
     .finish_gnt                 (finish_gnt),
     .wb1_valid_q                (wb1_valid_q),
     .wb_go                      (wb_go),
+    .wb_drop                    (wb_drop),
+    .own_wait                   (own_wait),
     .lookup_direct_gnt          (lookup_direct_gnt),
     .lookup_direct_lte          (lookup_direct.lte),
     .ingress_table_req_valid    (ingress_table_req_valid),
