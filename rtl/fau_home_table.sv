@@ -231,7 +231,6 @@ module fau_home_table
   logic            [         LTE-1:0]                  update_evict;
   logic            [         LTE-1:0][   UPDATE_W-1:0] update_data;
   logic            [         LTE-1:0]                  update_gnt;
-  logic            [         LTE-1:0]                  own_wait;
   logic            [         LTE-1:0]                  update_taken;
   logic            [         LTE-1:0]                  victim_want;
   logic            [         LTE-1:0][HOME_LINE_W-1:0] victim_line;
@@ -272,6 +271,7 @@ module fau_home_table
   // read by the bound checker
   logic            [         LTE-1:0]                  txn_busy;
   logic            [         LTE-1:0]                  txn_outstanding;
+  logic            [         LTE-1:0]                  own_wait;
   // verilator lint_on UNUSEDSIGNAL
   home_fill_cmd_t  [         LTE-1:0]                  fill_entry;
   home_snoop_job_t [         LTE-1:0]                  snoop_entry;
