@@ -178,30 +178,38 @@ requester that chose it.
 Write-backs of a reset agent
 ----------------------------
 
-A write-back header reaches the header stage two or three cycles after its
-beat 1 was taken, so its agent can be reset in between. The data path
-abandons a write-back that is still open when the ready falls, so every
-header of a reset agent is already in the data path's header register or the
-header stage in the cycle the agent's bit rises in ``ingress_sweep_mask``.
-Such a header is judged like any other, against what the agent held when its
-beats were taken. Three rules keep that state in place until the header has
-been judged:
+A write-back header reaches the header stage some cycles after its beat 1 was
+taken, so its agent can be reset in between. The data path abandons a
+write-back that is still open when the ready falls. Ingress reports the agent
+of every whole write-back from the cycle after its beat 1 is taken until the
+line table takes its header (``ingress_table_wb_agents``). Such a header is
+judged like any other, against what the agent held when its beats were taken.
+Four rules keep that state in place until the header has been judged:
 
 * The snoop filter sees the table's sweep view ``table_sf_sweep_mask``, which
   is ``ingress_sweep_mask`` a cycle late and without every agent that has a
-  header in the data path's header register, in the header stage or in a
-  write-back pool lookup. The sweep does not start for such an agent and its
-  lookup results still name it, so a write-back pool lookup finds the agent as
-  owner and a transaction records it.
+  header reported by ingress, in the header stage or in a write-back pool
+  lookup. The sweep does not start for such an agent and its lookup results
+  still name it, so a write-back pool lookup finds the agent as owner and a
+  transaction records it.
 * A transaction whose recorded owner is reset treats the owner's data as lost
   (a snoop that is not answered, or an expected write-back that is cancelled)
-  only when no header of the owner is in the header register or the header
-  stage. Until then the owner stays recorded and its write-back can join. An
-  eviction keeps a reset owner in its recorded entry for the same reason.
-* A request transaction whose requester is reset does not end while a header
-  of the requester waits. A write-back of the requester kept before its
-  CompAck arrived is released unwritten. One that arrived after the CompAck is
-  written to memory if dirty.
+  only when no header of the owner is reported by ingress or waits in the
+  header stage. Until then the owner stays recorded and its write-back can
+  join. An eviction keeps a reset owner in its recorded entry for the same
+  reason.
+* A request transaction whose requester is reset does not end its collection
+  while a header of the requester waits. A write-back of the requester kept
+  before its CompAck arrived is released unwritten.
+* A ReadOwn requester that is reset after its CompAck arrived can still have
+  a whole write-back of the line on its way. Its transaction stays in the
+  drain, or returns to it from the update, while a header of the requester is
+  pending, and takes that header there. The data is written to memory after
+  any copy of snoop hit data, and the update then removes the requester.
+  Without the wait the update would remove the requester first, and the
+  header would find no owner and be dropped. A header of another agent for
+  the same line that is held in the header stage ends the wait, because the
+  awaited header can be queued behind it.
 
 Snoop filter pipeline
 ---------------------
