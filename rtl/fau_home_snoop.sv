@@ -36,6 +36,18 @@ module fau_home_snoop
 );
 
   localparam int unsigned RSP_DEPTH = 2;
+  localparam int unsigned RSP_CNT_W = $clog2(RSP_DEPTH + 1);
+  localparam int unsigned RSP_PTR_W = $clog2(RSP_DEPTH);
+
+  typedef struct packed {
+    logic         live;
+    home_snprsp_t msg;
+  } rsp_entry_t;
+
+  typedef struct packed {
+    logic                    live;
+    logic [HOME_AGENT_W-1:0] agent;
+  } rsp_held_t;
 
   // job state per line table entry
   logic             [     HOME_LTE-1:0]                  job_valid_q;
@@ -76,6 +88,15 @@ module fau_home_snoop
   logic                                                  rsp_pop_valid;
   logic                                                  rsp_pop_ready;
   home_snprsp_t                                          rsp;
+  rsp_entry_t                                            rsp_push_entry;
+  rsp_entry_t                                            rsp_entry;
+  logic                                                  rsp_push;
+  logic             [    RSP_CNT_W-1:0]                  rsp_count;
+  rsp_held_t        [    RSP_DEPTH-1:0]                  held_q;
+  rsp_held_t        [    RSP_DEPTH-1:0]                  held_next;
+  logic             [    RSP_PTR_W-1:0]                  held_slot;
+  logic             [  HOME_AGENTS-1:0]                  rsp_held;
+  logic             [  HOME_AGENTS-1:0]                  agent_gone;
   logic                                                  rsp_take;
   logic             [   HOME_LTE_W-1:0]                  rsp_lte;
   logic                                                  rsp_live;
@@ -220,28 +241,60 @@ module fau_home_snoop
   assign snoop_regs_snoop_event = snoop_event_q;
 
   // response intake
+  // A beat is judged by the agent's ready in the cycle it was taken, because its agent can be
+  // reset while the beat waits in the queue behind a stalled hit.
+  assign rsp_push_entry.live    = agent_home_ready[agent_home_snprsp.agent];
+  assign rsp_push_entry.msg     = agent_home_snprsp;
+
   fau_fifo #(
       .DEPTH(RSP_DEPTH),
-      .WIDTH($bits(home_snprsp_t))
+      .WIDTH($bits(rsp_entry_t))
   ) u_rsp_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(agent_home_snprsp_valid && home_ready),
       .push_ready(rsp_push_ready),
-      .push_data (agent_home_snprsp),
+      .push_data (rsp_push_entry),
       .pop_valid (rsp_pop_valid),
       .pop_ready (rsp_pop_ready),
-      .pop_data  (rsp),
-      // verilator lint_off PINCONNECTEMPTY
-      .count     ()
-      // verilator lint_on PINCONNECTEMPTY
+      .pop_data  (rsp_entry),
+      .count     (rsp_count)
   );
 
+  assign rsp = rsp_entry.msg;
+  assign rsp_push = agent_home_snprsp_valid && home_ready && rsp_push_ready;
   assign home_agent_snprsp_ready = home_ready && rsp_push_ready;
+
+  // agents of the queued beats, oldest first
+  assign held_slot = RSP_PTR_W'(rsp_count - RSP_CNT_W'(rsp_take));
+
+  always_comb begin
+    held_next = held_q;
+    if (rsp_take) begin
+      for (int i = 0; i < RSP_DEPTH - 1; i++) held_next[i] = held_q[i+1];
+    end
+    if (rsp_push) begin
+      held_next[held_slot].live  = rsp_push_entry.live;
+      held_next[held_slot].agent = agent_home_snprsp.agent;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_push || rsp_take) held_q <= held_next;
+  end
+
+  // an agent with a beat taken before its reset still in the queue keeps its targets
+  always_comb begin
+    rsp_held = '0;
+    for (int i = 0; i < RSP_DEPTH; i++) begin
+      if ((32'(rsp_count) > i) && held_q[i].live) rsp_held[held_q[i].agent] = 1'b1;
+    end
+  end
+  assign agent_gone = ~ingress_agent_ready & ~rsp_held;
 
   // response checks
   assign rsp_lte = rsp.id[HOME_LTE_W-1:0];
-  assign rsp_live = ingress_agent_ready[rsp.agent];
+  assign rsp_live = rsp_entry.live;
   assign rsp_id_ok = (int'(rsp.id) < HOME_LTE) && (outstanding_q[rsp_lte] != '0);
   assign rsp_agent_ok = outstanding_q[rsp_lte][rsp.agent];
   assign rsp_continues = open_q && rsp.hit && rsp.beat && (rsp.agent == open_agent_q)
@@ -274,7 +327,8 @@ module fau_home_snoop
   assign open_set = rsp_take && rsp_live && !rsp_continues && rsp.hit && !rsp.beat;
   // a hit whose agent goes down before its beat 1 is dropped quietly, from the cycle its ready
   // falls at the port, since another agent's response may be taken in that cycle
-  assign open_lost = open_q && !(ingress_agent_ready[open_agent_q] && agent_home_ready[open_agent_q]);
+  assign open_lost = open_q && !(ingress_agent_ready[open_agent_q] && agent_home_ready[open_agent_q])
+      && !rsp_held[open_agent_q];
   assign open_clear = (rsp_take && rsp_live) || open_lost;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -341,9 +395,11 @@ module fau_home_snoop
       end
 
       // targets of a reset agent count as answered with a miss
-      if (((pending_d[j] | outstanding_d[j]) & ~ingress_agent_ready) != '0) lost_d[j] = 1'b1;
+      if (((pending_d[j] & ~ingress_agent_ready) | (outstanding_d[j] & agent_gone)) != '0) begin
+        lost_d[j] = 1'b1;
+      end
       pending_d[j] = pending_d[j] & ingress_agent_ready;
-      outstanding_d[j] = outstanding_d[j] & ingress_agent_ready;
+      outstanding_d[j] = outstanding_d[j] & ~agent_gone;
 
       entry_update[j] = (pending_d[j] != pending_q[j]) || (outstanding_d[j] != outstanding_q[j])
           || (hit_d[j] != hit_q[j]) || (kept_d[j] != kept_q[j]) || (lost_d[j] != lost_q[j]);
