@@ -279,6 +279,14 @@ reports ``snoop_table_done`` with ``hit``, ``kept`` and ``lost``. A target
 whose ready falls counts as answered with a miss, and ``lost`` is set if it
 had not answered a hit.
 
+Responses wait in a two-entry FIFO behind the hit data register, which can be
+held by the data path. Each beat carries the agent's ready of the cycle it
+was taken, and it is judged by that bit when it leaves the FIFO. While a beat
+taken before the ready fell is still in the FIFO, the agent's targets stay
+outstanding and its open hit stays open. A hit whose two beats were both
+taken before the fall is therefore kept, and only a hit that is still missing
+its beat 1 at the fall is dropped.
+
 Write-back intake
 -----------------
 
