@@ -200,7 +200,8 @@ Four rules keep that state in place until the header has been judged:
   reason.
 * A request transaction whose requester is reset does not end its collection
   while a header of the requester waits. A write-back of the requester kept
-  before its CompAck arrived is released unwritten.
+  for its CompAck is released unwritten if the CompAck was not taken before
+  the reset, and written to memory if dirty when it was.
 * A ReadOwn requester that is reset after its CompAck arrived can still have
   a whole write-back of the line on its way. Its transaction stays in the
   drain, or returns to it from the update, while a header of the requester is

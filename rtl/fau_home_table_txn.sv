@@ -223,7 +223,6 @@ module fau_home_table_txn
   logic                              owner_pending;
   logic                              req_pending;
   logic                              owner_lost;
-  logic                              own_after_ack_q;
   logic                              wb_keep_run;
   logic                              wb_keep_drain;
   logic                              wb_other;
@@ -320,8 +319,8 @@ module fau_home_table_txn
           (ack_got_q || req_gone || fill_dropped_q);
     end
   end
-  // a reset requester's write-back is dropped only if it came ahead of the CompAck
-  assign own_apply = !req_gone || own_after_ack_q;
+  // a write-back kept for the CompAck of a reset requester is dropped only if the CompAck never came
+  assign own_apply = !req_gone || ack_got_q || ack_hit;
   assign drained = !copy_need_q && !copy_wait_q && !copy_write_q && !slot_write_q &&
       !slot_release_q && !own_write_q && !own_release_q && !write_busy_q && !err_need_q;
 
@@ -585,48 +584,46 @@ module fau_home_table_txn
   // responses, write-backs and CompAck
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snoop_need_q    <= 1'b0;
-      snoop_wait_q    <= 1'b0;
-      snoop_hit_q     <= 1'b0;
-      snoop_kept_q    <= 1'b0;
-      fb_data_q       <= 1'b0;
-      read_need_q     <= 1'b0;
-      read_wait_q     <= 1'b0;
-      wb_expect_q     <= 1'b0;
-      wb_cancel_q     <= 1'b0;
-      wb_got_q        <= 1'b0;
-      wb_slot_q       <= '0;
-      wb_dirty_q      <= 1'b0;
-      own_got_q       <= 1'b0;
-      own_slot_q      <= '0;
-      own_dirty_q     <= 1'b0;
-      own_after_ack_q <= 1'b0;
-      fill_issued_q   <= 1'b0;
-      fill_done_q     <= 1'b0;
-      fill_dropped_q  <= 1'b0;
-      ack_got_q       <= 1'b0;
-      way_wait_q      <= 1'b0;
+      snoop_need_q   <= 1'b0;
+      snoop_wait_q   <= 1'b0;
+      snoop_hit_q    <= 1'b0;
+      snoop_kept_q   <= 1'b0;
+      fb_data_q      <= 1'b0;
+      read_need_q    <= 1'b0;
+      read_wait_q    <= 1'b0;
+      wb_expect_q    <= 1'b0;
+      wb_cancel_q    <= 1'b0;
+      wb_got_q       <= 1'b0;
+      wb_slot_q      <= '0;
+      wb_dirty_q     <= 1'b0;
+      own_got_q      <= 1'b0;
+      own_slot_q     <= '0;
+      own_dirty_q    <= 1'b0;
+      fill_issued_q  <= 1'b0;
+      fill_done_q    <= 1'b0;
+      fill_dropped_q <= 1'b0;
+      ack_got_q      <= 1'b0;
+      way_wait_q     <= 1'b0;
     end else begin
       if (state_q == T_IDLE && (start_req || start_wb || start_evict)) begin
-        snoop_need_q    <= 1'b0;
-        snoop_wait_q    <= 1'b0;
-        snoop_hit_q     <= 1'b0;
-        snoop_kept_q    <= 1'b0;
-        fb_data_q       <= 1'b0;
-        read_need_q     <= 1'b0;
-        read_wait_q     <= 1'b0;
-        wb_expect_q     <= 1'b0;
-        wb_cancel_q     <= 1'b0;
-        wb_got_q        <= start_wb;
-        wb_slot_q       <= start_wb_hdr.slot;
-        wb_dirty_q      <= start_wb_hdr.dirty;
-        own_got_q       <= 1'b0;
-        own_after_ack_q <= 1'b0;
-        fill_issued_q   <= 1'b0;
-        fill_done_q     <= 1'b0;
-        fill_dropped_q  <= 1'b0;
-        ack_got_q       <= 1'b0;
-        way_wait_q      <= 1'b0;
+        snoop_need_q   <= 1'b0;
+        snoop_wait_q   <= 1'b0;
+        snoop_hit_q    <= 1'b0;
+        snoop_kept_q   <= 1'b0;
+        fb_data_q      <= 1'b0;
+        read_need_q    <= 1'b0;
+        read_wait_q    <= 1'b0;
+        wb_expect_q    <= 1'b0;
+        wb_cancel_q    <= 1'b0;
+        wb_got_q       <= start_wb;
+        wb_slot_q      <= start_wb_hdr.slot;
+        wb_dirty_q     <= start_wb_hdr.dirty;
+        own_got_q      <= 1'b0;
+        fill_issued_q  <= 1'b0;
+        fill_done_q    <= 1'b0;
+        fill_dropped_q <= 1'b0;
+        ack_got_q      <= 1'b0;
+        way_wait_q     <= 1'b0;
         if (start_evict) begin
           snoop_need_q <= (start_evict_entry.state == HOME_SF_OWNED) ||
               ((start_evict_entry.state == HOME_SF_SHARED) &&
@@ -687,10 +684,9 @@ module fau_home_table_txn
         wb_dirty_q <= wb_hdr.dirty;
       end
       if (wb_take && wb_keep) begin
-        own_got_q       <= 1'b1;
-        own_after_ack_q <= ack_got_q;
-        own_slot_q      <= wb_hdr.slot;
-        own_dirty_q     <= wb_hdr.dirty;
+        own_got_q   <= 1'b1;
+        own_slot_q  <= wb_hdr.slot;
+        own_dirty_q <= wb_hdr.dirty;
       end
 
       // fill and CompAck
