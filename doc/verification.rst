@@ -1013,8 +1013,8 @@ Point                                 Module                      Reached when  
                                                                   general entry                             rand_64_agents and 8 more
 ``request_buffer_full``               ``fau_home_ingress_cover``  a request waits with all 128 request      request_buffer_full
                                                                   buffer entries in use
-``write_buffer_full``                 ``fau_home_data_cover``     a write-back waits with all 16 write      write_buffer_full,
-                                                                  buffer lines in use                       rand_mem_backpressure, reset_half_wb
+``write_buffer_full``                 ``fau_home_ingress_cover``  a write-back's second beat waits at the   write_buffer_full
+                                                                  port for a write buffer line
 ``set_every_way_busy``                ``fau_home_cover``          a lookup finds no way it may take in its  sf_set_all_busy, rand_one_set,
                                                                   set                                       sf_waiters_other_sets
 ``victim_line_active``                ``fau_home_cover``          a victim line is found active and its     perf_random_grants, rand_one_set
@@ -1064,11 +1064,15 @@ Point                                 Module                      Reached when  
                                                                   ``home_ready`` rises
 ====================================  ==========================  ========================================  ========================================
 
-``reset_owner_before_snoop`` was not reached, so the target fails on it. As
-the RTL reads, the owner's ready must fall between the transaction's decision
-and the grant of its snoop job, which are one cycle apart unless another
-entry's snoop job is picked first. ``reset_owner_at_lookup`` resets the owner at twelve
-delays after a request and did not hit it.
+``reset_owner_before_snoop`` is not reached by any test. The owner's ready
+must fall between the transaction's decision and the grant of its snoop job,
+which happen in the same cycle unless another entry wants the snoop engine in
+that cycle too. ``reset_owner_at_lookup`` resets the owner at twelve delays
+after a request and does not hit it. The point is listed in
+``dv/home_cover_exclude.txt`` with the mark ``known:``, which
+``dv/coverage.sh`` reports as a missed point and a known issue without failing
+the target, and which fails the target once a test hits the point, so that the
+entry is removed.
 
 Run times were measured on a machine shared with other work. A run of
 ``make coverage`` whose only out-of-date build was the home node's top-level

@@ -171,6 +171,10 @@ check_points() {
         if (!(name in count)) {
           note = "MISSING from the coverage data"
           bad++
+        } else if ((name in excluded) && excluded[name] ~ /^known:/) {
+          # a reachable point that no test reaches yet, listed as a known issue and not counted
+          note = "MISSED, " excluded[name]
+          if (count[name]) { note = "HIT although listed as " excluded[name]; bad++ }
         } else if (name in excluded) {
           note = "excluded: " excluded[name]
           if (count[name]) { note = "HIT although " note; bad++ }

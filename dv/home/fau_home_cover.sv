@@ -169,7 +169,8 @@ module fau_home_ingress_cover
     input logic                    req_valid,
     input logic [HOME_AGENT_W-1:0] req_agent,
     input logic [ HOME_AGENTS-1:0] agent_ready,
-    input logic                    hold_abandon
+    input logic                    hold_abandon,
+    input logic                    wbuf_full_wait
 );
 
   logic                   home_ready_q;
@@ -200,18 +201,17 @@ module fau_home_ingress_cover
     req_valid && home_ready && agent_ready[req_agent] && !agent_ready_qq[req_agent]);
   reset_half_wb_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) hold_abandon);
+  write_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n) wbuf_full_wait);
 
 endmodule
 
 module fau_home_data_cover (
     input logic clk,
     input logic rst_n,
-    input logic wbuf_full_wait,
     input logic fill_withdrawn
 );
 
-  write_buffer_full :
-  cover property (@(posedge clk) disable iff (!rst_n) wbuf_full_wait);
   reset_fill_withdrawn :
   cover property (@(posedge clk) disable iff (!rst_n) fill_withdrawn);
 
@@ -329,13 +329,14 @@ bind fau_home_ingress fau_home_ingress_cover u_fau_home_ingress_cover (
     .req_valid                  (agent_home_req_valid),
     .req_agent                  (agent_home_req.agent),
     .agent_ready                (agent_home_ready),
-    .hold_abandon               (hold_abandon)
+    .hold_abandon               (hold_abandon),
+    .wbuf_full_wait             (agent_home_wb_valid && open_q &&
+                                 (wb_need_q > data_ingress_wbuf_free))
 );
 
 bind fau_home_data fau_home_data_cover u_fau_home_data_cover (
     .clk           (clk),
     .rst_n         (rst_n),
-    .wbuf_full_wait(ingress_data_wb_valid && !ingress_data_wb.beat && !wb_open_q && wb_free == '0),
     .fill_withdrawn(data_table_fill_done_valid && data_table_fill_done.dropped)
 );
 
