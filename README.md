@@ -156,12 +156,17 @@ it completed, from the flow's reports.
 | `fau_store_out` | 0 | not started | | not run |
 | `fau_agent` | 1 | global routing, stopped to leave the machine to the ingress run | after clock tree synthesis worst setup slack -362.2 ps (`agent_store_fill_valid`, 309 endpoints), 1 hold buffer against 5,049 under the earlier port delays | not clean |
 | `fau_ingress` | 1 | finished | 14,055 cells, 9 macros, core 8,940 um2, 43.2% utilization; WC setup +436.1, WC hold +73.1, BC setup +725.3, BC hold +1.6 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
+| `fau_regs` | 1 | finished | 20,711 cells, no macro, core 5,888 um2, 44.5% utilization; WC setup +362.9, WC hold +46.0, BC setup +658.7, BC hold +12.7 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
+| `fau_sync` | 1 | detailed routing, not finished when this release was made | | not finished |
+| `fau_egress` | 1 | placement, not finished when this release was made | | not finished |
 
 The nine runs below were laid out before the current constraints, with 500 ps
 of external delay on every port counted from the ideal clock edge, and their
 cells include the hold buffers that those port delays made necessary. Of
-them, only ingress and the agent were laid out again under the current
-constraints (above). Under the current budgets the runs of the scheduler, the
+them, ingress, the register file and the agent were laid out again under the
+current constraints, and the synchronization unit and egress were started
+(above). The register file needs 2,339 fewer cells than under the earlier
+port delays. Under the current budgets the runs of the scheduler, the
 ALU, the agent, the tags and the fill buffer hold ends of the connections
 that do not fit (see Known issues).
 
@@ -223,8 +228,11 @@ requirements.
   across it, so the module runs that hold such a port cannot close setup on
   it under the current budgets.
 - `make pnr` is not clean on every module. Of its twelve runs, only
-  `fau_ingress` has been laid out to the end under the current constraints,
-  and it is clean. These runs were made:
+  `fau_ingress` and `fau_regs` have been laid out to the end under the
+  current constraints, and both are clean. The runs of the store, the agent,
+  the scheduler and the ALU were made before the RTL changes of this release
+  for the connections between units, and none of them was repeated on the
+  changed RTL. These runs were made:
   - `fau_store_banks`: the first attempt stopped in floorplanning, because
     the power grid left an M2 channel above a macro unconnected with 2 um
     halos (PDN-0179). The second was stopped in clock tree synthesis when the
@@ -243,13 +251,25 @@ requirements.
     floorplanning to free the machine for `make gates`.
   - `fau_store_out` was not run. It must run alone and needs more than an
     hour, and no such window was left.
-  - Of the nine runs clean under the earlier port delays, only `fau_ingress`
-    and `fau_agent` were run again (see Layout runs). After clock tree
-    synthesis the agent's run fails setup by 362.2 ps on
-    `agent_store_fill_valid`, an end of the agent-to-fill connection that
-    does not fit. The runs of the scheduler, the ALU, the tags and the fill
-    buffer also hold ends of such connections and are expected to fail setup
-    on those ports until the RTL is changed.
+  - Of the nine runs clean under the earlier port delays, `fau_ingress`,
+    `fau_regs` and `fau_agent` were run again (see Layout runs), and
+    `fau_sync` and `fau_egress` were started but had not finished when this
+    release was made. After clock tree synthesis the agent's run failed setup
+    by 362.2 ps on `agent_store_fill_valid`, an end of the agent-to-fill
+    connection, which the agent's slices of this release now fit. The runs
+    of the scheduler, the ALU and the tags hold ends of the six connections
+    that still miss their budgets and are expected to fail setup on those
+    ports.
+- At the reduced size the store can take 13 cycles for a snoop read, one
+  more than its 12-cycle share of the 24-cycle snoop budget that its unit
+  testbench checks. The listed seeds of `dv/tests/cases/store.list` pass, but
+  seeds 21 and 37 of that test outside the list fail on it: the snoop read
+  loses five cycles in a row to ALU writes of ops already in the pipeline,
+  and a watched line then waits for the loss port. The ALU read ranks above
+  the snoop read since this release, and the snoop read is announced a cycle
+  ahead so that it wins the bank in the cycle it arrives, but nothing holds
+  back writes of ops already issued. The top-level snoop targets hold (15 and
+  17 cycles at most, `make test`).
 - The two gate-level tests of `make gates` in Verilator (`directed_amoadd`
   and `rand_amoadd_few_lines`) were not run on the netlist of this release.
   The build was stopped after 9 of its 128 files to keep memory free for
@@ -317,40 +337,50 @@ the agents' states, every fill checked, every request answered once).
 
 | feature | tests |
 |---------|-------|
-| Request channel, 128-entry request buffer, per-line queues through a 64-entry line table with its CAM, served in arrival order | `one_line_64_agents`, `rand_few_lines`, `rand_64_agents` |
+| Request channel, 128-entry request buffer, per-line queues through a 64-entry line table with its CAM, served in arrival order | `one_line_64_agents`, `request_buffer_full`, `rand_few_lines`, `rand_64_agents` |
+| Channel readies from flops: request and CompAck skid queues and a write-back beat queue in ingress, write-back headers queued in the data path | `request_buffer_full`, `write_buffer_full`, `rand_mem_backpressure`, every random test |
 | Every row of the grant table (ReadShared and ReadOwn against no holder, sharers, another owner with hit or miss, the requester as owner) | `grant_*` (12 tests) |
-| Snoop filter of 4,096 entries (512 sets of 8 ways) in 64 `fakeram7_128x64` macros through the wrapper, four banks, pseudo-LRU, claims, stale-read replay, oldest-first waiting allocations | `sf_same_set_consecutive`, `sf_same_set_full`, `sf_set_all_busy`, `rand_one_set`, `dv/unit/home_sf` |
+| Snoop filter of 4,096 entries (512 sets of 8 ways) in 64 `fakeram7_128x64` macros through the wrapper, four banks, pseudo-LRU, claims, stale-read replay, oldest-first waiting allocations | `sf_same_set_consecutive`, `sf_same_set_full`, `sf_set_all_busy`, `sf_waiters_other_sets`, `set_zero_after_reset`, `rand_one_set`, `dv/unit/home_sf` |
 | Snoop filter evictions of owned and shared lines, with the owner's write-back crossing the eviction's snoop, and the eviction pool | `evict_owned`, `evict_shared`, `sf_evict_owned`, `sf_evict_shared`, `evict_owned_crossing_wb`, `evict_pool_empty` |
-| Write-backs that join a transaction, overtake their CompAck or take a write-back pool entry, with the recorded entry judging them | `wb_overtakes_compack`, `owner_rerequest_before_wb`, `owner_rerequest_behind`, `general_pool_full_wb`, `grant_owned_own_miss` |
-| Snoop engine: fan-out to every holder, one snoop per cycle, per-agent fabric readies, response checks and hit data capture | `readown_many_sharers`, `grant_owned_shared_hit_keep`, `rand_64_agents` |
+| Write-backs that join a transaction, overtake their CompAck or take a write-back pool entry, with the recorded entry judging them | `wb_overtakes_compack`, `owner_rerequest_before_wb`, `owner_rerequest_behind`, `general_pool_full_wb`, `wb_pool_full`, `grant_owned_own_miss` |
+| Snoop engine: fan-out to every holder, one snoop per cycle, per-agent fabric readies, response checks and hit data capture | `readown_many_sharers`, `grant_owned_shared_hit_keep`, `snoop_full_queues`, `rand_64_agents` |
 | Data path: two-beat fills and write-backs, 16-line write buffer, fill buffer per line table entry, copy of hit data for memory | `write_buffer_full`, `clean_wb_after_forward`, `rand_mem_backpressure` |
 | Memory interface: 32 tracked writes, reads after every tracked write of their line, out-of-order read data | `wb_then_reread`, `perf_random_grants`, `rand_mem_backpressure` |
-| Agent reset: queued requests completed without a fill, the reset requester's transaction completed, snoops counted as answered, fills withdrawn, the sweep | `reset_agent_mid_traffic`, `reset_queued_request`, `reset_requester_owner_wb`, `reset_owner_snoop_pending`, `reset_requester_fill_pending`, `reset_wb_before_compack`, `reset_first_cycle`, `plug_fau_reset` |
-| Home reset with every agent, `home_ready` 136 cycles after the release | `reset_home_mid_traffic`, `reset_first_cycle` |
-| Protocol errors logged (eight entries, lost count, interrupt), the message dropped | `err_opcode`, `err_not_ready`, `err_ack`, `err_wb_owner`, `err_wb_beat`, `err_snp_id`, `err_snp_agent`, `err_snp_beat`, `err_log_overflow` |
+| Agent reset: queued requests completed without a fill, the reset requester's transaction completed, snoops counted as answered, fills withdrawn, the sweep | `reset_agent_mid_traffic`, `reset_queued_request`, `reset_queued_rerequest`, `reset_queued_victim`, `reset_requester_owner_wb`, `reset_owner_snoop_pending`, `reset_owner_wb_pending`, `reset_owner_at_lookup`, `reset_requester_fill_pending`, `reset_wb_before_compack`, `reset_after_wb`, `reset_half_wb`, `reset_first_cycle`, `plug_fau_reset` |
+| Home reset with every agent, `home_ready` 136 cycles after the release | `reset_home_mid_traffic`, `reset_first_cycle`, `line_zero_after_reset` |
+| Protocol errors logged (eight entries, lost count, interrupt), the message dropped | `err_opcode`, `err_not_ready`, `err_ack`, `err_wb_owner`, `err_wb_beat`, `err_snp_id`, `err_snp_agent`, `err_snp_beat`, `err_log_overflow`, `err_log_same_cycle`, `err_lost_saturates` |
 | APB4 register file with counters, described for software in `sw/fau_home_regs.h` | `regs_reset_values`, `regs_access`, `regs_counters` |
 | The FAU's RTL plugged in as agent 0 with its own reference model, beside other agents | `plug_directed_amoadd`, `plug_rand_atomics`, `plug_shared_readers`, `plug_idle_fill_latency` (`dv/tests/cases/home_fau.list`) |
 
 Bound checkers in `rtl/chk/fau_home_*` run in every test: one per unit and
-`fau_home_top_chk` on every port of the block.
+`fau_home_top_chk` on every port of the block. Seven SymbiYosys proofs at the
+reduced size cover the memory interface's read order and tracked writes, the
+snoop filter's claims, waiting list and issue bound, and the line table's one
+entry per line and arrival order (`dv/formal/fau_home_*`, described in
+`doc/verification.rst`).
 
 ### Results
 
 | figure | target | measured | make target |
 |--------|--------|----------|-------------|
-| uniform random requests over 8,192 lines from 64 agents, 40-cycle memory, grants per cycle | at least 0.45 | 0.478 | `make test` (perf_random_grants) |
+| uniform random requests over 8,192 lines from 64 agents, 40-cycle memory, grants per cycle | at least 0.45 | 0.477 | `make test` (perf_random_grants) |
 | first fill beat of a request for an unheld line, idle home, cycles after acceptance | at most 52 (memory 40 plus 12) | 52, and 52 with the FAU as requester | `make test` (perf_first_fill, plug_idle_fill_latency) |
 | 64 agents asking for ownership of one line | served in arrival order | in arrival order, 38.9 cycles per grant | `make test` (one_line_64_agents) |
-| FAU random lines through the home, ops per cycle | at least 0.45 | 0.419 (missed, see Known issues) | `make test` (plug_perf_random_lines, known list) |
-| home node tests | all pass | 86 passed, 0 failed (10 snoop filter unit, 67 top-level, 9 with the FAU plugged in), and 3 known-issue cases failing | `make test` |
+| FAU random lines through the home, ops per cycle | at least 0.45 | 0.418 (missed after two attempts, see Known issues) | `make test` (plug_perf_random_lines, known list) |
+| home node tests | all pass | @TESTS@ | `make test` |
+| RTL line coverage | at least 90% | @LINES@ | `make coverage` |
+| RTL branch coverage | at least 90% | @BRANCHES@ | `make coverage` |
+| cover points of the test plan | every point reached or excluded with a reason | 52 of 53 reached, `reset_owner_before_snoop` not reached (known issue) | `make coverage` |
+| SymbiYosys proofs, reduced build | all pass | @PROOFS@ | `make formal` |
 | message model `fau_home_node` | no violation | 393,104 states, no error | `make model` |
 | pipeline model `fau_home_pipe` | no violation | 541,176 states, no error | `make model` |
-| planted faults of `dv/mutants/home_mutants.tsv` | every row killed, at most two waived | the 21 rows run all killed, 9 rows survive and are left out of the run (missed, see Known issues) | `make mutants` |
-| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -1,915.9 ps (599,354 cells, 72 macros, missed, see Known issues) | `make synth-home` |
+| planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | @MUTANTS@ | `make mutants` |
+| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -1,915.9 ps (599,354 cells, 72 macros) on the RTL before the cuts at the unit boundaries, not measured since (missed, see Known issues) | `make synth-home` |
 
 Cells per unit before placement, from `make synth-home` at the shipped size,
-run on the RTL before the last changes to the miss latency path and the
-sweep. Macros count as cells.
+run on the RTL before the cuts at the unit boundaries, the reset changes of
+the line table and the last changes to the miss latency path and the sweep.
+Macros count as cells.
 
 | unit | cells | flops | macros | area (um2) |
 |------|------:|------:|-------:|-----------:|
@@ -365,46 +395,59 @@ sweep. Macros count as cells.
 
 ### Known issues
 
-- A write-back whose two beats were taken just before its agent's ready fell
-  can be dropped: the line table judges it a few cycles later against an entry
-  from which the reset agent has already been removed, so the agent's last
-  update does not reach memory. The specification keeps such a write-back.
-  `reset_after_wb` (`dv/tests/cases/home_known.list`) and `plug_fau_reset`
-  seed 2 (`dv/tests/cases/home_fau_known.list`) fail on it and are run by
-  `make test` as known issues, not counted.
-- The FAU's random-lines target does not hold through the home node: 0.419
-  ops per cycle against at least 0.45 (plug_perf_random_lines, in the known
-  list). The FAU's ReadOwns wait at the home's request channel in about 58%
-  of the cycles, because each of its misses holds a general line table entry
-  from lookup to CompAck and the 44 general entries run out. No attempt at
-  closing it has been made yet.
-- The home node does not meet 400 MHz before placement. `make synth-home`
-  gives a worst setup slack of -1,915.9 ps at the slow corner. The worst
-  path is the write-back ready chain: the line table's header stage decides
-  `table_data_wb_ready` from its CAM match and the transactions' judgement,
-  and that ready passes combinationally through the data path and ingress to
-  `home_agent_wb_ready`. Write-back beats from ingress into the data path
-  (-803.5 ps), ingress into the snoop engine (-397.0 ps) and the line table
-  into ingress (-16.0 ps) also miss. They need registered readies or skid
-  buffers between the units, which the RTL does not have yet.
+- The FAU's random-lines target does not hold through the home node: 0.418
+  ops per cycle against at least 0.45 (`plug_perf_random_lines`, in
+  `dv/tests/cases/home_fau_known.list`). Each of the FAU's misses holds a
+  general line table entry for about 104 cycles, half of it the memory read,
+  and 44 entries over 104 cycles give about 0.42 lines per cycle. Two
+  attempts in the line table were measured and not kept: ending a
+  transaction in its CompAck's cycle and freeing its entry when its update is
+  taken gave 0.417, and serving request lookups ahead of write-back lookups on
+  top of that gave 0.424 but failed `reset_agent_mid_traffic` on two seeds.
+  In both, the cycles saved before the memory read were spent waiting for
+  the fill, whose sender and the FAU's fill channel were not measured.
+- The home node does not yet meet 400 MHz before placement. The last whole
+  `make synth-home` (-1,915.9 ps) predates the cuts at the unit boundaries:
+  every ready of the agent channels now comes from a flop, the write-back
+  headers are queued in the data path and the fill and snoop senders register
+  the agent ready, and the data path synthesized alone has at least +407 ps
+  on its paths to the fill port. A run of `make synth-home` on the cut RTL was
+  started and had not finished when this release was made. Paths that the
+  earlier run also showed and that the cuts do not touch are expected to
+  remain: the line table's write-back CAM match (-867.1 ps) and its header
+  stage into the transactions (-458 to -368 ps), the line table's update into
+  the snoop filter (-644.7 ps, mostly inside the snoop filter), and the
+  register file's `pslverr` from `penable` (-127.1 ps).
+- Two agent reset corners are known from reading the RTL and have no test.
+  If another agent's write-back header for the same line waits in the line
+  table's header stage while a reset requester's transaction waits for the
+  requester's own write-back, the transaction stops waiting and that
+  write-back can be lost (two agents reset at overlapping times). A CompAck
+  that waits in ingress's CompAck queue when its agent's ready falls is
+  dropped there, so a write-back of that requester kept for the CompAck is
+  dropped too, although the agent sent the CompAck.
+- The cover point `reset_owner_before_snoop` is not reached by any test
+  (`dv/home_cover_exclude.txt`, marked `known:`). `make coverage` reports it
+  and does not fail on it.
+- M08 of `dv/mutants/home_mutants.tsv` (a reset value of the line table's
+  allocation record) is waived without a proof. It survives its two tests and
+  is believed equivalent from reset, because no channel is open before
+  `home_ready` rises.
 - The line table is large for its job: 336,640 of the home node's 599,354
-  cells (`make synth-home`), mostly the 64 transaction instances with their
-  recorded 64-agent entries and the 64-way picks.
-- The home node's RTL has no coverage run, no SymbiYosys proof and no layout
-  run, and `make reduced` runs only its lint and elaboration at the reduced
-  size. Its reduced-size list `dv/tests/cases/home_reduced.list` is run only
-  by hand. On its last run 17 of its 18 cases passed and `reset_after_wb`
-  failed, as at the shipped size.
-- Nine of the home node's 30 planted faults survive their tests and are left
-  out of `make mutants` (`HOME_MUTANTS_OPEN` in the Makefile), so the home
-  node's mutant run is incomplete. M08, M20 and M31 change the reset value of
-  a register that is rewritten in the first cycle, and look equivalent from
-  reset because no transfer is taken before `home_ready` rises. M06 shows a
-  snoop to an agent whose queue is not ready, which costs a cycle but loses
-  nothing. M12, M14, M16, M24 and M26 have not been analysed yet. None has a
-  proof or a catching test. M07 did not build and left the table, and M31 was
-  drawn in its place.
+  cells in the last `make synth-home`, mostly the 64 transaction instances
+  with their recorded 64-agent entries and the 64-way picks.
+- Of the home node's proofs, the two of the line table are bounded (depths 9
+  and 7) and do not reach a full line table. The order among several waiters
+  of one set, the snoop engine, the data path, ingress and the register file
+  have no proof. The FAU-plugged testbench is not part of the coverage run.
+- The home node has no layout run, and `make reduced` runs only its lint and
+  elaboration at the reduced size. Its reduced-size list
+  `dv/tests/cases/home_reduced.list` is run only by hand, and its last run
+  (18 of 18 passed) was made before the cuts at the unit boundaries and the
+  last reset changes.
 - Both home protocol models are small (three agents and two lines, one set
   of two ways), and leave out beats, memory order, the write buffer, the home
   reset and the order among several waiters of one set
-  (see `doc/home_protocol.rst`).
+  (see `doc/home_protocol.rst`). Neither models the queues between the
+  agent ports and the line table where a reset agent's write-back can still
+  wait.
