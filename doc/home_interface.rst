@@ -282,6 +282,8 @@ every way of a set belongs to an active     the transaction waits, oldest first
 transaction
 the write buffer is full                    the write-back channel waits until a line drains
                                             to memory
+130 requests taken that cannot start        the request channel waits until one ends; 128
+                                            wait in the request buffer and two ahead of it
 fills and snoops for many agents            each agent's fills are sent in the order the home
                                             decided them, snoops of different lines in any
                                             order, and a full queue holds only its own agent

@@ -24,6 +24,8 @@ class home_tests;
   localparam int SETS = HOME_SF_SETS;
   localparam int INVALIDATE = 0;
   localparam int SHARE = 1;
+  // requests the home holds ahead of its request buffer
+  localparam int REQ_AHEAD = 2;
 
   home_env    env;
   home_config cfg;
@@ -1543,9 +1545,9 @@ class home_tests;
       foreach (lines[i]) r.push_back(env.agents[a].request(lines[i], HOME_OP_READ_OWN));
     env.cycles(400);
     foreach (r[i]) accepted += int'(r[i].accepted);
-    if (accepted != int'(HOME_REQS))
+    if (accepted != int'(HOME_REQS) + REQ_AHEAD)
       home_report::error($sformatf("%0d of %0d requests accepted while no transaction can end, expected %0d",
-                                   accepted, r.size(), HOME_REQS));
+                                   accepted, r.size(), int'(HOME_REQS) + REQ_AHEAD));
     env.agents[0].release_all();
     foreach (r[i]) env.wait_filled(r[i], 15000);
     env.drain();

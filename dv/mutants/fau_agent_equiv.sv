@@ -189,12 +189,22 @@ module fau_agent_equiv
     same = same && (u_design.log_q == u_mutant.log_q);
     same = same && (u_design.ack_done_valid_q == u_mutant.ack_done_valid_q);
     same = same && (u_design.ack_done_lte_q == u_mutant.ack_done_lte_q);
-    same = same && (u_design.wb_valid_q == u_mutant.wb_valid_q);
-    same = same && (u_design.wb_q == u_mutant.wb_q);
     same = same && (u_design.snoop_state_q == u_mutant.snoop_state_q);
     same = same && (u_design.snoop_q == u_mutant.snoop_q);
-    same = same && (u_design.snprsp_valid_q == u_mutant.snprsp_valid_q);
-    same = same && (u_design.snprsp_q == u_mutant.snprsp_q);
+    same = same && (u_design.u_fill_queue.wr_ptr_q == u_mutant.u_fill_queue.wr_ptr_q);
+    same = same && (u_design.u_fill_queue.rd_ptr_q == u_mutant.u_fill_queue.rd_ptr_q);
+    same = same && (u_design.u_fill_queue.count_q == u_mutant.u_fill_queue.count_q);
+    same = same && (u_design.u_wb_queue.wr_ptr_q == u_mutant.u_wb_queue.wr_ptr_q);
+    same = same && (u_design.u_wb_queue.rd_ptr_q == u_mutant.u_wb_queue.rd_ptr_q);
+    same = same && (u_design.u_wb_queue.count_q == u_mutant.u_wb_queue.count_q);
+    same = same && (u_design.u_snprsp_queue.wr_ptr_q == u_mutant.u_snprsp_queue.wr_ptr_q);
+    same = same && (u_design.u_snprsp_queue.rd_ptr_q == u_mutant.u_snprsp_queue.rd_ptr_q);
+    same = same && (u_design.u_snprsp_queue.count_q == u_mutant.u_snprsp_queue.count_q);
+    for (int i = 0; i < 2; i++) begin
+      same = same && (u_design.u_fill_queue.mem_q[i] == u_mutant.u_fill_queue.mem_q[i]);
+      same = same && (u_design.u_wb_queue.mem_q[i] == u_mutant.u_wb_queue.mem_q[i]);
+      same = same && (u_design.u_snprsp_queue.mem_q[i] == u_mutant.u_snprsp_queue.mem_q[i]);
+    end
     for (int i = 0; i < NUM_TRACKERS; i++)
     same = same && (u_design.tracker_lte_q[i] == u_mutant.tracker_lte_q[i]);
     for (int i = 0; i < NUM_TRACKERS; i++)
