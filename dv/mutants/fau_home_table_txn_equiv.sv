@@ -42,8 +42,7 @@ module fau_home_table_txn_equiv
     input logic wb_match,
     input home_wb_hdr_t wb_hdr,
     input logic wb_stage_valid,
-    input logic wb_in_valid,
-    input logic [HOME_AGENT_W-1:0] wb_in_agent,
+    input logic [HOME_AGENTS-1:0] wb_agents,
     input logic wb_take,
     input logic ack_match,
     input logic [HOME_AGENT_W-1:0] ack_agent,
@@ -111,6 +110,8 @@ module fau_home_table_txn_equiv
   logic mutant_outstanding;
   logic [HOME_AGENTS-1:0] design_sweep_hold;
   logic [HOME_AGENTS-1:0] mutant_sweep_hold;
+  logic design_own_wait;
+  logic mutant_own_wait;
   logic started_q = 1'b0;
 
   fau_home_table_txn u_design (
@@ -155,8 +156,7 @@ module fau_home_table_txn_equiv
       .wb_match(wb_match),
       .wb_hdr(wb_hdr),
       .wb_stage_valid(wb_stage_valid),
-      .wb_in_valid(wb_in_valid),
-      .wb_in_agent(wb_in_agent),
+      .wb_agents(wb_agents),
       .wb_take(wb_take),
       .ack_match(ack_match),
       .ack_agent(ack_agent),
@@ -191,7 +191,8 @@ module fau_home_table_txn_equiv
       .busy(design_busy),
       .is_req(design_is_req),
       .outstanding(design_outstanding),
-      .sweep_hold(design_sweep_hold)
+      .sweep_hold(design_sweep_hold),
+      .own_wait(design_own_wait)
   );
 
   fau_home_table_txn_mutant u_mutant (
@@ -236,8 +237,7 @@ module fau_home_table_txn_equiv
       .wb_match(wb_match),
       .wb_hdr(wb_hdr),
       .wb_stage_valid(wb_stage_valid),
-      .wb_in_valid(wb_in_valid),
-      .wb_in_agent(wb_in_agent),
+      .wb_agents(wb_agents),
       .wb_take(wb_take),
       .ack_match(ack_match),
       .ack_agent(ack_agent),
@@ -272,7 +272,8 @@ module fau_home_table_txn_equiv
       .busy(mutant_busy),
       .is_req(mutant_is_req),
       .outstanding(mutant_outstanding),
-      .sweep_hold(mutant_sweep_hold)
+      .sweep_hold(mutant_sweep_hold),
+      .own_wait(mutant_own_wait)
   );
 
   // reset in the first cycle, free afterwards
@@ -359,7 +360,6 @@ module fau_home_table_txn_equiv
       assert (u_design.update_need_q == u_mutant.update_need_q);
       assert (u_design.wb_clear_q == u_mutant.wb_clear_q);
       if (!ending) assert (u_design.owner_reset_q == u_mutant.owner_reset_q);
-      assert (u_design.own_after_ack_q == u_mutant.own_after_ack_q);
     end
   end
 
@@ -416,6 +416,7 @@ module fau_home_table_txn_equiv
       assert (design_busy == mutant_busy);
       assert (design_is_req == mutant_is_req);
       assert (design_sweep_hold == mutant_sweep_hold);
+      assert (design_own_wait == mutant_own_wait);
     end
   end
 
