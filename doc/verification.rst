@@ -232,14 +232,23 @@ at most two.
 ==============  ==============================  ==================================
 Result          FAU                             home node
 ==============  ==============================  ==================================
-killed          29                              25
+killed          29                              23
 equivalent      1 (M26, ``fau_agent_equiv``)    4 (M12 and M14,
                                                 ``fau_home_table_txn_equiv``, M20,
                                                 ``fau_home_sf_sweep_equiv``, M31,
                                                 ``fau_home_data_fill_equiv``)
 waived          0                               1 (M08)
-survived        0                               0
+survived        0                               2 (M27, M33), left out of the
+                                                run as known issues
 ==============  ==============================  ==================================
+
+Two rows of the home node's table survive their tests and have neither a
+catching test nor a proof. M27 inverts the line compare that holds a memory
+read behind a tracked write of its line, and ``wb_then_reread`` no longer
+produces a read that meets such a write. M33 sets a waiter's flag in the
+snoop filter's waiting list when it joins, and the unit testbench does not
+see it. Both are listed in ``HOME_MUTANTS_OPEN`` in the Makefile, which
+leaves them out of ``make mutants``.
 
 M26 of the FAU is not proved with eqy. eqy checks each partition from any
 state of the mutated copy, with matched registers as cut points, while M26 is

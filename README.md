@@ -107,8 +107,8 @@ the requirements.
 | unit tests and short top-level list, reduced build | all pass | 38 passed, 0 failed | `make reduced` |
 | SymbiYosys proofs, reduced build | all pass | 16 passed, 0 failed (14 unbounded, 2 bounded) | `make formal` |
 | planted faults | at most two waived | 29 killed, 1 proved equivalent (M26) | `make mutants` |
-| RTL line coverage | at least 90% | 99.1% (456 of 460) | `make coverage` |
-| RTL branch coverage | at least 90% | 99.5% (917 of 922) | `make coverage` |
+| RTL line coverage | at least 90% | 99.1% (465 of 469) | `make coverage` |
+| RTL branch coverage | at least 90% | 99.3% (961 of 968) | `make coverage` |
 | cover points of the test plan | every point reached or excluded with a reason | every point reached, 31 excluded | `make coverage` |
 | protocol model `fau_home` | no violation | 412,115 states, no error | `make model` |
 | pipeline model `fau_pipe` | no violation | 677,724 states, no error | `make model` |
@@ -367,14 +367,14 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | first fill beat of a request for an unheld line, idle home, cycles after acceptance | at most 52 (memory 40 plus 12) | 52, and 52 with the FAU as requester | `make test` (perf_first_fill, plug_idle_fill_latency) |
 | 64 agents asking for ownership of one line | served in arrival order | in arrival order, 38.9 cycles per grant | `make test` (one_line_64_agents) |
 | FAU random lines through the home, ops per cycle | at least 0.45 | 0.418 (missed after two attempts, see Known issues) | `make test` (plug_perf_random_lines, known list) |
-| home node tests | all pass | @TESTS@ | `make test` |
-| RTL line coverage | at least 90% | @LINES@ | `make coverage` |
-| RTL branch coverage | at least 90% | @BRANCHES@ | `make coverage` |
-| cover points of the test plan | every point reached or excluded with a reason | 52 of 53 reached, `reset_owner_before_snoop` not reached (known issue) | `make coverage` |
-| SymbiYosys proofs, reduced build | all pass | @PROOFS@ | `make formal` |
+| home node tests | all pass | 103 passed, 0 failed (12 snoop filter unit, 81 top-level, 10 with the FAU plugged in), and 1 known-issue case failing | `make test` |
+| RTL line coverage | at least 90% | 98.3% (346 of 352) | `make coverage` |
+| RTL branch coverage | at least 90% | 98.2% (721 of 734) | `make coverage` |
+| cover points of the test plan | every point reached or excluded with a reason | 52 of 53 reached, `reset_owner_before_snoop` not reached (see Known issues) | `make coverage` |
+| SymbiYosys proofs, reduced build | all pass | 7 passed, 0 failed (5 unbounded, 2 bounded) | `make formal` |
 | message model `fau_home_node` | no violation | 393,104 states, no error | `make model` |
 | pipeline model `fau_home_pipe` | no violation | 541,176 states, no error | `make model` |
-| planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | @MUTANTS@ | `make mutants` |
+| planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent (M12, M14, M20, M31), 1 waived (M08), 2 survive and are left out of the run (M27, M33, see Known issues) | `make mutants` |
 | setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -1,915.9 ps (599,354 cells, 72 macros) on the RTL before the cuts at the unit boundaries, not measured since (missed, see Known issues) | `make synth-home` |
 
 Cells per unit before placement, from `make synth-home` at the shipped size,
@@ -429,6 +429,13 @@ Macros count as cells.
 - The cover point `reset_owner_before_snoop` is not reached by any test
   (`dv/home_cover_exclude.txt`, marked `known:`). `make coverage` reports it
   and does not fail on it.
+- Two planted faults of `dv/mutants/home_mutants.tsv` survive and are left
+  out of `make mutants` (`HOME_MUTANTS_OPEN` in the Makefile): M27, an
+  inverted line compare of the memory interface's read-after-write hold,
+  which `wb_then_reread` no longer meets since the write-back path changed,
+  and M33, drawn in this release, a waiting-list flag of the snoop filter
+  that its unit testbench does not see. Neither has a catching test or a
+  proof yet.
 - M08 of `dv/mutants/home_mutants.tsv` (a reset value of the line table's
   allocation record) is waived without a proof. It survives its two tests and
   is believed equivalent from reset, because no channel is open before
