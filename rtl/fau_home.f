@@ -9,7 +9,11 @@ rtl/fau_home_ingress_skid.sv
 rtl/fau_home_ingress.sv
 rtl/fau_home_table_pick.sv
 rtl/fau_home_table_cam.sv
+rtl/fau_home_table_txn_collect.sv
+rtl/fau_home_table_txn_cmd.sv
 rtl/fau_home_table_txn.sv
+rtl/fau_home_table_stage.sv
+rtl/fau_home_table_out.sv
 rtl/fau_home_table.sv
 rtl/fau_home_sf_bank.sv
 rtl/fau_home_sf_claims.sv

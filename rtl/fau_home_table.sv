@@ -88,24 +88,12 @@ module fau_home_table
   } queue_state_e;
 
   typedef struct packed {
-    logic [HOME_LTE_W-1:0] lte;
-    logic                  evict;
-    home_sf_update_t       update;
-  } update_cmd_t;
-
-  typedef struct packed {
     logic [HOME_LTE_W-1:0]  lte;
     logic [HOME_LINE_W-1:0] line;
     home_sf_entry_t         entry;
     logic [HOME_WAY_W-1:0]  way;
   } victim_cmd_t;
 
-  localparam int unsigned LOOKUP_W = $bits(home_sf_lookup_t);
-  localparam int unsigned UPDATE_W = $bits(update_cmd_t);
-  localparam int unsigned SNOOP_W = $bits(home_snoop_job_t);
-  localparam int unsigned READ_W = $bits(home_mem_read_cmd_t);
-  localparam int unsigned WRITE_W = $bits(home_mem_write_cmd_t);
-  localparam int unsigned FILL_W = $bits(home_fill_cmd_t);
   localparam int unsigned VICTIM_W = $bits(victim_cmd_t);
 
   function automatic logic [HOME_LTE_W-1:0] lte_index(logic [LTE-1:0] vector);
@@ -157,14 +145,10 @@ module fau_home_table
   logic                                                gen_retire;
 
   // request stage
-  logic                                                req1_valid_q;
   home_newreq_t                                        req1_q;
-  logic            [         LTE-1:0]                  req_match;
   logic                                                req_hit;
   logic            [  HOME_LTE_W-1:0]                  req_hit_lte;
   logic                                                req_miss;
-  logic                                                req_go;
-  logic                                                req_take;
   logic            [         LTE-1:0]                  append;
 
   // CompAck stage
@@ -182,11 +166,8 @@ module fau_home_table
   logic            [         LTE-1:0]                  wb_join;
   logic            [         LTE-1:0]                  wb_keep;
   logic            [         LTE-1:0]                  wb_hold;
-  logic                                                wb_matched;
-  logic                                                wb_joined;
   logic                                                wb_drop;
   logic                                                wb_err;
-  logic                                                wb_go;
   logic                                                wb_take;
 
   // victim search
@@ -224,12 +205,10 @@ module fau_home_table
   logic                                                lookup_direct_gnt;
   logic            [         LTE-1:0]                  lookup_gnt_txn;
   logic            [         LTE-1:0]                  lookup_want;
-  logic            [         LTE-1:0][   LOOKUP_W-1:0] lookup_data;
   logic            [         LTE-1:0]                  lookup_gnt;
   logic            [         LTE-1:0]                  update_want;
   home_sf_update_t [         LTE-1:0]                  update_entry;
   logic            [         LTE-1:0]                  update_evict;
-  logic            [         LTE-1:0][   UPDATE_W-1:0] update_data;
   logic            [         LTE-1:0]                  update_gnt;
   logic            [         LTE-1:0]                  update_taken;
   logic            [         LTE-1:0]                  victim_want;
@@ -241,34 +220,32 @@ module fau_home_table
   logic            [         LTE-1:0]                  victim_to;
   logic            [         LTE-1:0]                  way_free;
   logic            [         LTE-1:0]                  snoop_want;
-  logic            [         LTE-1:0][    SNOOP_W-1:0] snoop_data;
   logic            [         LTE-1:0]                  snoop_gnt;
   logic            [         LTE-1:0]                  read_want;
-  logic            [         LTE-1:0][     READ_W-1:0] read_data;
   logic            [         LTE-1:0]                  read_gnt;
   logic            [         LTE-1:0]                  write_want;
   logic            [         LTE-1:0][HOME_WBUF_W-1:0] write_slot;
-  logic            [         LTE-1:0][    WRITE_W-1:0] write_data;
   logic            [         LTE-1:0]                  write_gnt;
   logic            [         LTE-1:0]                  write_taken;
   logic            [         LTE-1:0]                  fill_want;
-  logic            [         LTE-1:0][     FILL_W-1:0] fill_data;
   logic            [         LTE-1:0]                  fill_gnt;
   logic            [         LTE-1:0]                  copy_want;
-  logic            [         LTE-1:0][ HOME_LTE_W-1:0] copy_data;
   logic            [         LTE-1:0]                  copy_gnt;
   logic            [         LTE-1:0]                  release_want;
   logic            [         LTE-1:0][HOME_WBUF_W-1:0] release_slot;
   logic            [         LTE-1:0]                  release_gnt;
-  logic            [         LTE-1:0]                  release_arb;
   logic            [         LTE-1:0]                  err_want;
   home_err_t       [         LTE-1:0]                  err_entry;
   logic            [         LTE-1:0]                  err_gnt;
-  logic            [         LTE-1:0]                  err_arb;
   logic            [         LTE-1:0]                  done_want;
   logic            [         LTE-1:0]                  txn_req;
   // verilator lint_off UNUSEDSIGNAL
   // read by the bound checker
+  logic                                                req1_valid_q;
+  logic            [         LTE-1:0]                  req_match;
+  logic                                                req_go;
+  logic                                                wb_go;
+  logic            [ HOME_AGENTS-1:0]                  wb_held;
   logic            [         LTE-1:0]                  txn_busy;
   logic            [         LTE-1:0]                  txn_outstanding;
   logic            [         LTE-1:0]                  own_wait;
@@ -277,21 +254,8 @@ module fau_home_table
   home_snoop_job_t [         LTE-1:0]                  snoop_entry;
   home_sf_lookup_t [         LTE-1:0]                  lookup_entry;
   logic            [         LTE-1:0][HOME_AGENTS-1:0] sweep_hold;
-  logic            [ HOME_AGENTS-1:0]                  wb_held;
-  logic            [ HOME_AGENTS-1:0]                  sweep_seen_q;
-  logic            [ HOME_AGENTS-1:0]                  sweep_held_q;
 
-  // output channels
-  logic                                                update_valid;
-  update_cmd_t                                         update_out;
   logic                                                victim_pick_valid;
-  logic                                                release_valid_q;
-  logic            [ HOME_WBUF_W-1:0]                  release_slot_q;
-  logic                                                err_valid_q;
-  home_err_t                                           err_q;
-  logic                                                evict_event_q;
-  logic                                                release_entry;
-  logic                                                err_entry_go;
 
   always_comb begin
     for (int i = 0; i < LTE; i++) active[i] = (qstate_q[i] != Q_IDLE);
@@ -302,131 +266,56 @@ module fau_home_table
     else run_q <= 1'b1;
   end
 
-  // search ports
-  fau_home_table_cam u_req_cam (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .lte_active (active),
-      .lte_line   (line_q),
-      .search_load(ingress_table_req_valid && table_ingress_req_ready),
-      .search_line(ingress_table_req.line),
-      .search_hold(req1_valid_q && !req_go),
-      .alloc_valid(alloc_rec_valid_q),
-      .alloc_lte  (alloc_rec_lte_q),
-      .alloc_line (alloc_rec_line_q),
-      .match      (req_match)
+  // request, CompAck and write-back header stages
+  fau_home_table_stage u_stage (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .run_q                  (run_q),
+      .active                 (active),
+      .line_q                 (line_q),
+      .gen_free_q             (gen_free_q),
+      .move_want              (move_want),
+      .alloc_rec_valid_q      (alloc_rec_valid_q),
+      .alloc_rec_lte_q        (alloc_rec_lte_q),
+      .alloc_rec_line_q       (alloc_rec_line_q),
+      .alloc_req              (alloc_req),
+      .alloc_wb               (alloc_wb),
+      .ingress_table_req_valid(ingress_table_req_valid),
+      .ingress_table_req      (ingress_table_req),
+      .table_ingress_req_ready(table_ingress_req_ready),
+      .req1_valid_q           (req1_valid_q),
+      .req1_q                 (req1_q),
+      .req_match              (req_match),
+      .req_hit                (req_hit),
+      .req_hit_lte            (req_hit_lte),
+      .req_miss               (req_miss),
+      .req_go                 (req_go),
+      .append                 (append),
+      .ingress_table_ack_valid(ingress_table_ack_valid),
+      .ingress_table_ack      (ingress_table_ack),
+      .table_ingress_ack_ready(table_ingress_ack_ready),
+      .ack_hit                (ack_hit),
+      .ack1_valid_q           (ack1_valid_q),
+      .ack1_agent_q           (ack1_agent_q),
+      .ack1_line_q            (ack1_line_q),
+      .ack_match              (ack_match),
+      .ack_err                (ack_err),
+      .data_table_wb_valid    (data_table_wb_valid),
+      .data_table_wb          (data_table_wb),
+      .table_data_wb_ready    (table_data_wb_ready),
+      .wb_join                (wb_join),
+      .wb_keep                (wb_keep),
+      .wb_hold                (wb_hold),
+      .wb1_valid_q            (wb1_valid_q),
+      .wb1_q                  (wb1_q),
+      .wb_match               (wb_match),
+      .wb_drop                (wb_drop),
+      .wb_err                 (wb_err),
+      .wb_go                  (wb_go),
+      .wb_take                (wb_take),
+      .ingress_agent_ready    (ingress_agent_ready),
+      .ingress_sweep_mask     (ingress_sweep_mask)
   );
-
-  fau_home_table_cam u_ack_cam (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .lte_active (active),
-      .lte_line   (line_q),
-      .search_load(ingress_table_ack_valid && table_ingress_ack_ready),
-      .search_line(ingress_table_ack.line),
-      .search_hold(1'b0),
-      .alloc_valid(alloc_rec_valid_q),
-      .alloc_lte  (alloc_rec_lte_q),
-      .alloc_line (alloc_rec_line_q),
-      .match      (ack_match)
-  );
-
-  fau_home_table_cam u_wb_cam (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .lte_active (active),
-      .lte_line   (line_q),
-      .search_load(data_table_wb_valid && table_data_wb_ready),
-      .search_line(data_table_wb.line),
-      .search_hold(wb1_valid_q),
-      .alloc_valid(alloc_rec_valid_q),
-      .alloc_lte  (alloc_rec_lte_q),
-      .alloc_line (alloc_rec_line_q),
-      .match      (wb_match)
-  );
-
-  fau_home_table_cam u_victim_cam (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .lte_active (active),
-      .lte_line   (line_q),
-      .search_load(vic0_valid),
-      .search_line(vic0.line),
-      .search_hold(1'b0),
-      .alloc_valid(alloc_rec_valid_q),
-      .alloc_lte  (alloc_rec_lte_q),
-      .alloc_line (alloc_rec_line_q),
-      .match      (vic_match)
-  );
-
-  // request stage
-  assign req_hit = req1_valid_q && (req_match != '0);
-  assign req_hit_lte = lte_index(req_match);
-  assign req_miss = req1_valid_q && (req_match == '0);
-  assign req_go = req_hit || alloc_req;
-  assign req_take = ingress_table_req_valid && table_ingress_req_ready;
-  assign append = req_hit ? (LTE'(1) << req_hit_lte) : '0;
-
-  // a request is taken only with a general entry left for it after the one in the stage
-  always_comb begin
-    table_ingress_req_ready = run_q && (move_want == '0) && (!req1_valid_q || req_go);
-    if (req_miss)
-      table_ingress_req_ready = table_ingress_req_ready && (gen_free_q >= GEN_CNT_W'(2));
-    else table_ingress_req_ready = table_ingress_req_ready && (gen_free_q != '0);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req1_valid_q <= 1'b0;
-      req1_q       <= '0;
-    end else begin
-      if (req_take) req1_q <= ingress_table_req;
-      if (req_take) req1_valid_q <= 1'b1;
-      else if (req_go) req1_valid_q <= 1'b0;
-    end
-  end
-
-  // CompAck stage, never stalls
-  assign table_ingress_ack_ready = run_q;
-  assign ack_err = ack1_valid_q && (ack_hit == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ack1_valid_q <= 1'b0;
-      ack1_agent_q <= '0;
-      ack1_line_q  <= '0;
-    end else begin
-      ack1_valid_q <= ingress_table_ack_valid && table_ingress_ack_ready;
-      if (ingress_table_ack_valid && table_ingress_ack_ready) begin
-        ack1_agent_q <= ingress_table_ack.agent;
-        ack1_line_q  <= ingress_table_ack.line;
-      end
-    end
-  end
-
-  // write-back header stage
-  assign wb_matched = wb1_valid_q && (wb_match != '0);
-  assign wb_joined = (wb_join != '0) || (wb_keep != '0);
-  assign wb_drop = wb_matched && (wb_hold == '0) && !wb_joined && !ack_err;
-  assign wb_err = wb_drop && ingress_agent_ready[wb1_q.agent] && !ingress_sweep_mask[wb1_q.agent];
-  assign wb_go = (wb_matched && (wb_hold == '0) && (wb_joined || !ack_err)) || alloc_wb;
-  assign wb_take = wb1_valid_q && wb_go;
-  // the header ready is a flop, because the judgement above is too late to reach the data path
-  assign table_data_wb_ready = run_q && !wb1_valid_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb1_valid_q <= 1'b0;
-      wb1_q       <= '0;
-    end else begin
-      if (data_table_wb_valid && table_data_wb_ready) begin
-        wb1_valid_q <= 1'b1;
-        wb1_q       <= data_table_wb;
-      end else if (wb_go) begin
-        wb1_valid_q <= 1'b0;
-      end
-    end
-  end
 
   // victim search: pick, compare, act
   // verilator lint_off PINCONNECTEMPTY
@@ -447,6 +336,21 @@ module fau_home_table
       .gnt         (victim_gnt)
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  fau_home_table_cam u_victim_cam (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lte_active (active),
+      .lte_line   (line_q),
+      .search_load(vic0_valid),
+      .search_line(vic0.line),
+      .search_hold(1'b0),
+      .alloc_valid(alloc_rec_valid_q),
+      .alloc_lte  (alloc_rec_lte_q),
+      .alloc_line (alloc_rec_line_q),
+      .match      (vic_match)
+  );
+
   assign vic0_valid = victim_pick_valid;
   assign vic_busy   = vic1_valid_q && (vic_match != '0);
 
@@ -678,16 +582,6 @@ module fau_home_table
 
   // transactions
   for (genvar i = 0; i < LTE; i++) begin : g_txn
-    logic write_fire;
-
-    assign write_fire = table_mem_write_valid && mem_table_write_ready &&
-        (table_mem_write.lte == HOME_LTE_W'(i));
-    assign update_taken[i] = table_sf_update_valid && sf_table_update_ready &&
-        (update_out.lte == HOME_LTE_W'(i));
-    assign way_free[i] = table_sf_update_valid && sf_table_update_ready && update_out.evict &&
-        (update_out.update.lte == HOME_LTE_W'(i));
-    assign write_taken[i] = write_fire;
-
     fau_home_table_txn #(
         .INDEX(i)
     ) u_txn (
@@ -772,234 +666,87 @@ module fau_home_table
         .sweep_hold(sweep_hold[i])
     );
 
-    assign lookup_data[i] = lookup_entry[i];
-    assign update_data[i] = {HOME_LTE_W'(i), update_evict[i], update_entry[i]};
     assign victim_data[i] = {HOME_LTE_W'(i), victim_line[i], victim_entry[i], victim_way[i]};
-    assign snoop_data[i]  = snoop_entry[i];
-    assign read_data[i]   = {HOME_LTE_W'(i), line_q[i]};
-    assign write_data[i]  = {HOME_LTE_W'(i), line_q[i], write_slot[i]};
-    assign fill_data[i]   = fill_entry[i];
-    assign copy_data[i]   = HOME_LTE_W'(i);
   end
 
-  // command channels, only the lookup port has a direct lane
-  // verilator lint_off PINCONNECTEMPTY
-  fau_home_table_pick #(
-      .N(LTE),
-      .W(LOOKUP_W)
-  ) u_lookup_pick (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .want        (lookup_want),
-      .data        (lookup_data),
-      .direct_valid(lookup_direct_valid),
-      .direct_data (lookup_direct),
-      .direct_gnt  (lookup_direct_gnt),
-      .out_ready   (sf_table_lookup_ready),
-      .out_valid   (table_sf_lookup_valid),
-      .out_data    (table_sf_lookup),
-      .gnt         (lookup_gnt)
+  // command channels, slot releases, errors and the sweep view
+  fau_home_table_out u_out (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .line_q                  (line_q),
+      .lookup_want             (lookup_want),
+      .lookup_entry            (lookup_entry),
+      .lookup_gnt              (lookup_gnt),
+      .lookup_direct_valid     (lookup_direct_valid),
+      .lookup_direct           (lookup_direct),
+      .lookup_direct_gnt       (lookup_direct_gnt),
+      .table_sf_lookup_valid   (table_sf_lookup_valid),
+      .table_sf_lookup         (table_sf_lookup),
+      .sf_table_lookup_ready   (sf_table_lookup_ready),
+      .update_want             (update_want),
+      .update_entry            (update_entry),
+      .update_evict            (update_evict),
+      .update_gnt              (update_gnt),
+      .update_taken            (update_taken),
+      .way_free                (way_free),
+      .table_sf_update_valid   (table_sf_update_valid),
+      .table_sf_update         (table_sf_update),
+      .sf_table_update_ready   (sf_table_update_ready),
+      .snoop_want              (snoop_want),
+      .snoop_entry             (snoop_entry),
+      .snoop_gnt               (snoop_gnt),
+      .table_snoop_job_valid   (table_snoop_job_valid),
+      .table_snoop_job         (table_snoop_job),
+      .snoop_table_job_ready   (snoop_table_job_ready),
+      .read_want               (read_want),
+      .read_gnt                (read_gnt),
+      .table_mem_read_valid    (table_mem_read_valid),
+      .table_mem_read          (table_mem_read),
+      .mem_table_read_ready    (mem_table_read_ready),
+      .write_want              (write_want),
+      .write_slot              (write_slot),
+      .write_gnt               (write_gnt),
+      .write_taken             (write_taken),
+      .table_mem_write_valid   (table_mem_write_valid),
+      .table_mem_write         (table_mem_write),
+      .mem_table_write_ready   (mem_table_write_ready),
+      .fill_want               (fill_want),
+      .fill_entry              (fill_entry),
+      .fill_gnt                (fill_gnt),
+      .table_data_fill_valid   (table_data_fill_valid),
+      .table_data_fill         (table_data_fill),
+      .data_table_fill_ready   (data_table_fill_ready),
+      .copy_want               (copy_want),
+      .copy_gnt                (copy_gnt),
+      .table_data_copy_valid   (table_data_copy_valid),
+      .table_data_copy_lte     (table_data_copy_lte),
+      .data_table_copy_ready   (data_table_copy_ready),
+      .release_want            (release_want),
+      .release_slot            (release_slot),
+      .release_gnt             (release_gnt),
+      .table_data_release_valid(table_data_release_valid),
+      .table_data_release_slot (table_data_release_slot),
+      .ack_err                 (ack_err),
+      .ack1_agent_q            (ack1_agent_q),
+      .ack1_line_q             (ack1_line_q),
+      .wb_drop                 (wb_drop),
+      .wb_err                  (wb_err),
+      .err_want                (err_want),
+      .err_entry               (err_entry),
+      .err_gnt                 (err_gnt),
+      .alloc_victim            (alloc_victim),
+      .table_regs_err_valid    (table_regs_err_valid),
+      .table_regs_err          (table_regs_err),
+      .table_regs_evict_event  (table_regs_evict_event),
+      .wb1_valid_q             (wb1_valid_q),
+      .wb1_q                   (wb1_q),
+      .data_table_wb_valid     (data_table_wb_valid),
+      .data_table_wb_agent     (data_table_wb.agent),
+      .sweep_hold              (sweep_hold),
+      .ingress_sweep_mask      (ingress_sweep_mask),
+      .ingress_table_wb_agents (ingress_table_wb_agents),
+      .wb_held                 (wb_held),
+      .table_sf_sweep_mask     (table_sf_sweep_mask)
   );
-
-  fau_home_table_pick #(
-      .N(LTE),
-      .W(UPDATE_W)
-  ) u_update_pick (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .want        (update_want),
-      .data        (update_data),
-      .direct_valid(1'b0),
-      .direct_data ('0),
-      .direct_gnt  (),
-      .out_ready   (sf_table_update_ready),
-      .out_valid   (update_valid),
-      .out_data    (update_out),
-      .gnt         (update_gnt)
-  );
-  assign table_sf_update_valid = update_valid;
-  assign table_sf_update = update_out.update;
-
-  fau_home_table_pick #(
-      .N(LTE),
-      .W(SNOOP_W)
-  ) u_snoop_pick (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .want        (snoop_want),
-      .data        (snoop_data),
-      .direct_valid(1'b0),
-      .direct_data ('0),
-      .direct_gnt  (),
-      .out_ready   (snoop_table_job_ready),
-      .out_valid   (table_snoop_job_valid),
-      .out_data    (table_snoop_job),
-      .gnt         (snoop_gnt)
-  );
-
-  fau_home_table_pick #(
-      .N(LTE),
-      .W(READ_W)
-  ) u_read_pick (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .want        (read_want),
-      .data        (read_data),
-      .direct_valid(1'b0),
-      .direct_data ('0),
-      .direct_gnt  (),
-      .out_ready   (mem_table_read_ready),
-      .out_valid   (table_mem_read_valid),
-      .out_data    (table_mem_read),
-      .gnt         (read_gnt)
-  );
-
-  fau_home_table_pick #(
-      .N(LTE),
-      .W(WRITE_W)
-  ) u_write_pick (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .want        (write_want),
-      .data        (write_data),
-      .direct_valid(1'b0),
-      .direct_data ('0),
-      .direct_gnt  (),
-      .out_ready   (mem_table_write_ready),
-      .out_valid   (table_mem_write_valid),
-      .out_data    (table_mem_write),
-      .gnt         (write_gnt)
-  );
-
-  fau_home_table_pick #(
-      .N(LTE),
-      .W(FILL_W)
-  ) u_fill_pick (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .want        (fill_want),
-      .data        (fill_data),
-      .direct_valid(1'b0),
-      .direct_data ('0),
-      .direct_gnt  (),
-      .out_ready   (data_table_fill_ready),
-      .out_valid   (table_data_fill_valid),
-      .out_data    (table_data_fill),
-      .gnt         (fill_gnt)
-  );
-
-  fau_home_table_pick #(
-      .N(LTE),
-      .W(HOME_LTE_W)
-  ) u_copy_pick (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .want        (copy_want),
-      .data        (copy_data),
-      .direct_valid(1'b0),
-      .direct_data ('0),
-      .direct_gnt  (),
-      .out_ready   (data_table_copy_ready),
-      .out_valid   (table_data_copy_valid),
-      .out_data    (table_data_copy_lte),
-      .gnt         (copy_gnt)
-  );
-  // verilator lint_on PINCONNECTEMPTY
-
-  // sweep view of the snoop filter
-  // An agent whose write-back header has not been judged yet stays out of the snoop filter's
-  // sweep and result masking, so the entry that judges the header still names the agent. The
-  // mask is passed on a cycle late, because a header taken just before the fall can reach the
-  // data path's header register as late as the cycle the mask rises.
-  always_comb begin
-    wb_held = ingress_table_wb_agents;
-    if (data_table_wb_valid) wb_held[data_table_wb.agent] = 1'b1;
-    if (wb1_valid_q) wb_held[wb1_q.agent] = 1'b1;
-    for (int i = 0; i < LTE; i++) begin
-      if (WB_POOL[i]) wb_held = wb_held | sweep_hold[i];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_seen_q <= '0;
-      sweep_held_q <= '0;
-    end else begin
-      sweep_seen_q <= ingress_sweep_mask;
-      sweep_held_q <= wb_held;
-    end
-  end
-  assign table_sf_sweep_mask = ingress_sweep_mask & sweep_seen_q & ~sweep_held_q;
-
-  // slot releases: a refused write-back header goes first
-  assign release_entry = !wb_drop;
-
-  fau_rr_arb #(
-      .N(LTE)
-  ) u_release_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (release_want),
-      .advance(release_entry),
-      .gnt    (release_arb)
-  );
-  assign release_gnt = release_entry ? release_arb : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_valid_q <= 1'b0;
-      release_slot_q  <= '0;
-    end else begin
-      release_valid_q <= wb_drop || (release_want != '0);
-      if (wb_drop) release_slot_q <= wb1_q.slot;
-      else if (release_want != '0) release_slot_q <= release_slot[lte_index(release_arb)];
-    end
-  end
-  assign table_data_release_valid = release_valid_q;
-  assign table_data_release_slot = release_slot_q;
-
-  // errors: CompAck, then write-back header, then transactions
-  assign err_entry_go = !ack_err && !wb_err;
-
-  fau_rr_arb #(
-      .N(LTE)
-  ) u_err_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (err_want),
-      .advance(err_entry_go),
-      .gnt    (err_arb)
-  );
-  assign err_gnt = err_entry_go ? err_arb : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_valid_q <= 1'b0;
-      err_q       <= '0;
-    end else begin
-      err_valid_q <= ack_err || wb_err || (err_want != '0);
-      if (ack_err) begin
-        err_q.code  <= HOME_ERR_ACK;
-        err_q.agent <= ack1_agent_q;
-        err_q.aux   <= '0;
-        err_q.line  <= ack1_line_q;
-      end else if (wb_err) begin
-        err_q.code  <= HOME_ERR_WB_OWNER;
-        err_q.agent <= wb1_q.agent;
-        err_q.aux   <= '0;
-        err_q.line  <= wb1_q.line;
-      end else if (err_want != '0) begin
-        err_q <= err_entry[lte_index(err_arb)];
-      end
-    end
-  end
-  assign table_regs_err_valid = err_valid_q;
-  assign table_regs_err = err_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) evict_event_q <= 1'b0;
-    else evict_event_q <= alloc_victim;
-  end
-  assign table_regs_evict_event = evict_event_q;
 
 endmodule

@@ -171,39 +171,47 @@ module fau_home_table_txn
   logic                              read_need_q;
   logic                              read_wait_q;
   logic                              wb_expect_q;
-  logic                              wb_cancel_q;
   logic                              wb_got_q;
   logic           [ HOME_WBUF_W-1:0] wb_slot_q;
   logic                              wb_dirty_q;
   logic                              own_got_q;
   logic           [ HOME_WBUF_W-1:0] own_slot_q;
   logic                              own_dirty_q;
-  logic                              own_applied_q;
   logic                              own_apply;
   logic                              fill_issued_q;
   logic                              fill_done_q;
-  logic                              fill_dropped_q;
-  logic                              ack_got_q;
-  logic                              way_wait_q;
+  logic                              wb_keep_drain;
+  logic                              data_ready_fill;
+  logic                              collected;
 
-  // data disposal
-  logic                              copy_need_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the cover points
+  logic                              ack_got_q;
+  logic                              wb_cancel;
+  logic                              owner_gone;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // drain
+  logic                              own_applied_q;
   logic                              copy_wait_q;
-  logic                              copy_write_q;
-  logic           [ HOME_WBUF_W-1:0] copy_slot_q;
-  logic                              slot_write_q;
-  logic                              slot_release_q;
-  logic                              own_write_q;
-  logic                              own_release_q;
   logic                              write_busy_q;
-  logic                              err_need_q;
   logic                              update_need_q;
   logic                              wb_clear_q;
+  logic                              drained;
+
+  // transaction state seen by the collection and the drain
+  logic                              state_idle;
+  logic                              state_result;
+  logic                              state_open;
+  logic                              state_vsearch;
+  logic                              state_run;
+  logic                              state_drain;
+  logic                              state_update;
+  logic                              kind_req;
+  logic                              kind_wb;
 
   logic                              req_live;
   logic                              req_gone;
-  logic                              data_ready_fill;
-  logic                              read_now;
   logic                              owned;
   logic                              owner_other;
   logic                              owner_self;
@@ -211,21 +219,8 @@ module fau_home_table_txn
   logic                              op_own;
   logic           [ HOME_AGENTS-1:0] req_bit;
   logic           [ HOME_AGENTS-1:0] targets;
-  logic                              judge;
-  logic                              data_ready;
-  logic                              collected;
-  logic                              drained;
-  logic                              wb_cancel;
-  logic                              owner_gone;
-  logic                              owner_dead;
   logic                              owner_reset_q;
   logic           [ HOME_AGENTS-1:0] gone_mask;
-  logic                              owner_pending;
-  logic                              req_pending;
-  logic                              owner_lost;
-  logic                              wb_keep_run;
-  logic                              wb_keep_drain;
-  logic                              wb_other;
 
   // decision inputs
   logic                              decide;
@@ -237,9 +232,6 @@ module fau_home_table_txn
   // result handling
   logic                              wb_owner_ok;
   logic                              victim_valid;
-  logic                              write_copy;
-  logic                              write_slot_sel;
-  logic                              write_own;
 
   // final entry
   home_sf_entry_t                    new_entry;
@@ -255,6 +247,7 @@ module fau_home_table_txn
   assign owner_self  = owned && (kind_q == K_REQ) && (owner_q == info_q.agent);
   assign owner_other = owned && !owner_self;
   assign owner_live  = agent_ready[owner_q] && !sweep_mask[owner_q];
+  assign gone_mask   = sweep_mask | ~agent_ready;
 
   always_comb begin
     targets = '0;
@@ -293,60 +286,6 @@ module fau_home_table_txn
       result.entry.holders
   ) == info_q.agent);
 
-  // collection state
-  // a reset agent's write-back header that is still on its way from the port was taken whole
-  // before the reset, so the owner's data counts as lost only once no header of it is left
-  assign owner_pending = wb_agents[owner_q] || (wb_stage_valid && (wb_hdr.agent == owner_q));
-  assign req_pending = wb_agents[info_q.agent] ||
-      (wb_stage_valid && (wb_hdr.agent == info_q.agent));
-  assign owner_dead = owner_reset_q || !owner_live;
-  assign owner_lost = owner_dead && !owner_pending;
-  assign wb_cancel = wb_expect_q && !wb_got_q && owner_lost;
-  assign owner_gone = (state_q == T_RUN) && owner_other && snoop_need_q && !snoop_gnt && owner_lost;
-  assign gone_mask = sweep_mask | ~agent_ready;
-  assign data_ready = !snoop_need_q && !snoop_wait_q && !read_need_q && !read_wait_q &&
-      !(wb_expect_q && !wb_got_q);
-  // the fill may be picked in the cycle of the read done, because the data path writes the
-  // last beat to the fill buffer in that cycle and reads beat 0 first
-  assign data_ready_fill = !snoop_need_q && !snoop_wait_q && !read_need_q &&
-      (!read_wait_q || read_done) && !(wb_expect_q && !wb_got_q);
-  // a write-back being judged against this entry in this cycle holds the end back
-  always_comb begin
-    collected = (state_q == T_RUN) && data_ready && !wb_match;
-    if (kind_q == K_REQ) begin
-      collected = collected && !way_wait_q && !(req_gone && req_pending) &&
-          (fill_done_q || (!fill_issued_q && req_gone)) &&
-          (ack_got_q || req_gone || fill_dropped_q);
-    end
-  end
-  // a write-back kept for the CompAck of a reset requester is dropped only if the CompAck never came
-  assign own_apply = !req_gone || ack_got_q || ack_hit;
-  assign drained = !copy_need_q && !copy_wait_q && !copy_write_q && !slot_write_q &&
-      !slot_release_q && !own_write_q && !own_release_q && !write_busy_q && !err_need_q;
-
-  // a write-back is judged only against a recorded entry that is still open
-  assign judge = have_result_q && (state_q inside {T_RESULT, T_WAY, T_VICTIM, T_VSEARCH, T_RELEASE,
-                                                   T_RELEASED, T_RUN});
-  assign wb_join = wb_match && judge && owned && (owner_q == wb_hdr.agent) && !wb_got_q &&
-      !wb_cancel_q;
-  assign wb_keep_run = wb_match && judge && !wb_join && (kind_q == K_REQ) && (state_q == T_RUN) &&
-      op_own && fill_issued_q && !own_got_q && (wb_hdr.agent == info_q.agent);
-
-  // A requester reset after its CompAck can still have a whole write-back of the line on its
-  // way. The entry waits for it in the drain and writes it to memory, because the final update
-  // drops the requester and a header judged later would find no owner. A header of another
-  // agent held here ends the wait, since the awaited one may be queued behind it.
-  assign wb_other = wb_match && (wb_hdr.agent != info_q.agent);
-  assign own_wait = (kind_q == K_REQ) && op_own && ack_got_q && !own_got_q && req_gone &&
-      req_pending && !wb_other && (state_q == T_DRAIN || state_q == T_UPDATE);
-  assign wb_keep_drain = wb_match && (kind_q == K_REQ) && op_own && ack_got_q && !own_got_q &&
-      req_gone && (wb_hdr.agent == info_q.agent) && (state_q == T_DRAIN || state_q == T_UPDATE);
-  assign wb_keep = wb_keep_run || wb_keep_drain;
-  assign wb_hold = wb_match && !judge && !wb_keep_drain;
-
-  assign ack_hit = ack_match && (kind_q == K_REQ) && (state_q == T_RUN) && fill_issued_q &&
-      !ack_got_q && (ack_agent == info_q.agent);
-
   // commands
   assign lookup_want = (state_q == T_LOOKUP);
   assign lookup.lte = HOME_LTE_W'(INDEX);
@@ -363,36 +302,6 @@ module fau_home_table_txn
   assign snoop_job.line = line;
   assign snoop_job.kind = (kind_q == K_REQ && owned && !op_own) ? HOME_SNP_SHARE : HOME_SNP_INVALIDATE;
   assign snoop_job.targets = targets;
-
-  // a read decided on the lookup result bids in the same cycle
-  assign read_now = decide && !decide_owned && req_live;
-  assign read_want = (read_need_q && (state_q == T_RUN)) || read_now;
-
-  assign fill_want = (kind_q == K_REQ) && (state_q == T_RUN) && !fill_issued_q && !req_gone &&
-      data_ready_fill;
-  assign fill.lte = HOME_LTE_W'(INDEX);
-  assign fill.agent = info_q.agent;
-  assign fill.trk = info_q.trk;
-  assign fill.grant = op_own ? HOME_GRANT_OWNED : HOME_GRANT_SHARED;
-  assign fill.from_wbuf = wb_got_q;
-  assign fill.slot = wb_slot_q;
-
-  // the own write-back goes last because it carries the newest data
-  assign copy_want = (state_q == T_DRAIN) && copy_need_q;
-  assign write_slot_sel = slot_write_q;
-  assign write_copy = !slot_write_q && copy_write_q;
-  assign write_own = !slot_write_q && !copy_write_q && !copy_need_q && !copy_wait_q && own_write_q;
-  assign write_want = (state_q == T_DRAIN) && !write_busy_q &&
-      (write_slot_sel || write_copy || write_own);
-  assign write_slot = write_slot_sel ? wb_slot_q : (write_copy ? copy_slot_q : own_slot_q);
-  assign release_want = (state_q == T_DRAIN) && (slot_release_q || own_release_q);
-  assign release_slot = slot_release_q ? wb_slot_q : own_slot_q;
-
-  assign err_want = (state_q == T_DRAIN) && err_need_q;
-  assign err.code = HOME_ERR_WB_OWNER;
-  assign err.agent = info_q.agent;
-  assign err.aux = '0;
-  assign err.line = line;
 
   // final entry of a request
   always_comb begin
@@ -581,198 +490,158 @@ module fau_home_table_txn
     end
   end
 
+  // transaction state seen by the collection and the drain
+  assign state_idle = (state_q == T_IDLE);
+  assign state_result = (state_q == T_RESULT);
+  assign state_open    = (state_q inside {T_RESULT, T_WAY, T_VICTIM, T_VSEARCH, T_RELEASE,
+                                          T_RELEASED, T_RUN});
+  assign state_vsearch = (state_q == T_VSEARCH);
+  assign state_run = (state_q == T_RUN);
+  assign state_drain = (state_q == T_DRAIN);
+  assign state_update = (state_q == T_UPDATE);
+  assign kind_req = (kind_q == K_REQ);
+  assign kind_wb = (kind_q == K_WB);
+
   // responses, write-backs and CompAck
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snoop_need_q   <= 1'b0;
-      snoop_wait_q   <= 1'b0;
-      snoop_hit_q    <= 1'b0;
-      snoop_kept_q   <= 1'b0;
-      fb_data_q      <= 1'b0;
-      read_need_q    <= 1'b0;
-      read_wait_q    <= 1'b0;
-      wb_expect_q    <= 1'b0;
-      wb_cancel_q    <= 1'b0;
-      wb_got_q       <= 1'b0;
-      wb_slot_q      <= '0;
-      wb_dirty_q     <= 1'b0;
-      own_got_q      <= 1'b0;
-      own_slot_q     <= '0;
-      own_dirty_q    <= 1'b0;
-      fill_issued_q  <= 1'b0;
-      fill_done_q    <= 1'b0;
-      fill_dropped_q <= 1'b0;
-      ack_got_q      <= 1'b0;
-      way_wait_q     <= 1'b0;
-    end else begin
-      if (state_q == T_IDLE && (start_req || start_wb || start_evict)) begin
-        snoop_need_q   <= 1'b0;
-        snoop_wait_q   <= 1'b0;
-        snoop_hit_q    <= 1'b0;
-        snoop_kept_q   <= 1'b0;
-        fb_data_q      <= 1'b0;
-        read_need_q    <= 1'b0;
-        read_wait_q    <= 1'b0;
-        wb_expect_q    <= 1'b0;
-        wb_cancel_q    <= 1'b0;
-        wb_got_q       <= start_wb;
-        wb_slot_q      <= start_wb_hdr.slot;
-        wb_dirty_q     <= start_wb_hdr.dirty;
-        own_got_q      <= 1'b0;
-        fill_issued_q  <= 1'b0;
-        fill_done_q    <= 1'b0;
-        fill_dropped_q <= 1'b0;
-        ack_got_q      <= 1'b0;
-        way_wait_q     <= 1'b0;
-        if (start_evict) begin
-          snoop_need_q <= (start_evict_entry.state == HOME_SF_OWNED) ||
-              ((start_evict_entry.state == HOME_SF_SHARED) &&
-               ((start_evict_entry.holders & ~gone_mask) != '0));
-        end
-      end
+  fau_home_table_txn_collect u_collect (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .state_idle       (state_idle),
+      .state_open       (state_open),
+      .state_vsearch    (state_vsearch),
+      .state_run        (state_run),
+      .state_drain      (state_drain),
+      .state_update     (state_update),
+      .kind_req         (kind_req),
+      .start_req        (start_req),
+      .start_wb         (start_wb),
+      .start_wb_hdr     (start_wb_hdr),
+      .start_evict      (start_evict),
+      .start_evict_entry(start_evict_entry),
+      .gone_mask        (gone_mask),
+      .have_result_q    (have_result_q),
+      .req_agent        (info_q.agent),
+      .op_own           (op_own),
+      .req_live         (req_live),
+      .req_gone         (req_gone),
+      .owned            (owned),
+      .owner_q          (owner_q),
+      .owner_other      (owner_other),
+      .owner_live       (owner_live),
+      .owner_reset_q    (owner_reset_q),
+      .decide           (decide),
+      .decide_owned     (decide_owned),
+      .decide_owner     (decide_owner),
+      .decide_targets   (decide_targets),
+      .victim_started   (victim_started),
+      .way_free         (way_free),
+      .snoop_gnt        (snoop_gnt),
+      .snoop_done_valid (snoop_done_valid),
+      .snoop_done       (snoop_done),
+      .read_gnt         (read_gnt),
+      .read_done        (read_done),
+      .fill_gnt         (fill_gnt),
+      .fill_done_valid  (fill_done_valid),
+      .fill_dropped     (fill_dropped),
+      .wb_match         (wb_match),
+      .wb_hdr           (wb_hdr),
+      .wb_stage_valid   (wb_stage_valid),
+      .wb_agents        (wb_agents),
+      .wb_take          (wb_take),
+      .wb_join          (wb_join),
+      .wb_keep          (wb_keep),
+      .wb_keep_drain    (wb_keep_drain),
+      .wb_hold          (wb_hold),
+      .own_wait         (own_wait),
+      .ack_match        (ack_match),
+      .ack_agent        (ack_agent),
+      .ack_hit          (ack_hit),
+      .collected        (collected),
+      .data_ready_fill  (data_ready_fill),
+      .own_apply        (own_apply),
+      .owner_gone       (owner_gone),
+      .wb_cancel        (wb_cancel),
+      .snoop_need_q     (snoop_need_q),
+      .snoop_wait_q     (snoop_wait_q),
+      .snoop_hit_q      (snoop_hit_q),
+      .snoop_kept_q     (snoop_kept_q),
+      .fb_data_q        (fb_data_q),
+      .read_need_q      (read_need_q),
+      .read_wait_q      (read_wait_q),
+      .wb_expect_q      (wb_expect_q),
+      .wb_got_q         (wb_got_q),
+      .wb_slot_q        (wb_slot_q),
+      .wb_dirty_q       (wb_dirty_q),
+      .own_got_q        (own_got_q),
+      .own_slot_q       (own_slot_q),
+      .own_dirty_q      (own_dirty_q),
+      .fill_issued_q    (fill_issued_q),
+      .fill_done_q      (fill_done_q),
+      .ack_got_q        (ack_got_q)
+  );
 
-      // grant table
-      if (decide) begin
-        snoop_need_q <= (decide_targets != '0);
-        read_need_q  <= !decide_owned && req_live;
-        wb_expect_q  <= decide_owned && (decide_owner == info_q.agent);
-      end
-      if (state_q == T_VSEARCH && victim_started) way_wait_q <= 1'b1;
-      if (way_free) way_wait_q <= 1'b0;
-
-      // snoop
-      if (snoop_gnt) begin
-        snoop_need_q <= 1'b0;
-        snoop_wait_q <= 1'b1;
-      end
-      if (snoop_done_valid) begin
-        snoop_wait_q <= 1'b0;
-        snoop_hit_q  <= snoop_done.hit && !snoop_done.lost;
-        snoop_kept_q <= snoop_done.kept;
-        // a miss of a reset owner waits for the write-back like any other miss, and the
-        // cancel below turns it into a memory read once no header of the owner is left
-        if (owner_other) begin
-          if (snoop_done.hit && !snoop_done.lost) fb_data_q <= 1'b1;
-          else wb_expect_q <= 1'b1;
-        end
-      end
-
-      // an owner reset before it was snooped has lost the data, so memory is read instead
-      if (owner_gone) begin
-        snoop_need_q <= 1'b0;
-        if (!wb_got_q) read_need_q <= (kind_q == K_REQ) && req_live;
-      end
-
-      // memory read, dropped once the requester is gone
-      if (read_gnt) begin
-        read_need_q <= 1'b0;
-        read_wait_q <= 1'b1;
-      end else if (read_need_q && !req_live) begin
-        read_need_q <= 1'b0;
-      end
-      if (read_done) read_wait_q <= 1'b0;
-
-      // an owner reset before its write-back leaves only memory
-      if (wb_cancel) begin
-        wb_expect_q <= 1'b0;
-        wb_cancel_q <= 1'b1;
-        read_need_q <= (kind_q == K_REQ) && req_live;
-      end
-      if (wb_take && wb_join) begin
-        wb_got_q   <= 1'b1;
-        wb_slot_q  <= wb_hdr.slot;
-        wb_dirty_q <= wb_hdr.dirty;
-      end
-      if (wb_take && wb_keep) begin
-        own_got_q   <= 1'b1;
-        own_slot_q  <= wb_hdr.slot;
-        own_dirty_q <= wb_hdr.dirty;
-      end
-
-      // fill and CompAck
-      if (fill_gnt) fill_issued_q <= 1'b1;
-      if (fill_done_valid) begin
-        fill_done_q    <= 1'b1;
-        fill_dropped_q <= fill_dropped;
-      end
-      if (ack_hit) ack_got_q <= 1'b1;
-    end
-  end
-
-  // data disposal once everything is in
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      copy_need_q    <= 1'b0;
-      copy_wait_q    <= 1'b0;
-      copy_write_q   <= 1'b0;
-      copy_slot_q    <= '0;
-      slot_write_q   <= 1'b0;
-      slot_release_q <= 1'b0;
-      own_write_q    <= 1'b0;
-      own_release_q  <= 1'b0;
-      own_applied_q  <= 1'b0;
-      write_busy_q   <= 1'b0;
-      err_need_q     <= 1'b0;
-      update_need_q  <= 1'b0;
-      wb_clear_q     <= 1'b0;
-    end else begin
-      if (state_q == T_IDLE) begin
-        own_applied_q <= 1'b0;
-        wb_clear_q    <= 1'b0;
-      end
-
-      // write-back pool entry
-      if (kind_q == K_WB && result_valid && state_q == T_RESULT) begin
-        wb_clear_q     <= wb_owner_ok;
-        update_need_q  <= (result.kind == HOME_WAY_HIT);
-        err_need_q     <= !wb_owner_ok && req_live;
-        slot_write_q   <= wb_owner_ok && wb_dirty_q;
-        slot_release_q <= !(wb_owner_ok && wb_dirty_q);
-      end
-
-      // an owner's data goes to memory even when ownership passes, because the next owner
-      // reports dirty against what it was given and would drop it with a clean write-back
-      if (collected) begin
-        update_need_q  <= 1'b1;
-        copy_need_q    <= fb_data_q && owner_other;
-        slot_write_q   <= wb_got_q && wb_dirty_q;
-        slot_release_q <= wb_got_q && !wb_dirty_q;
-        own_write_q    <= own_got_q && own_dirty_q && own_apply;
-        own_release_q  <= own_got_q && !(own_dirty_q && own_apply);
-        own_applied_q  <= own_got_q;
-      end
-
-      // kept in the drain after the CompAck, so it always applies
-      if (wb_take && wb_keep_drain) begin
-        own_write_q   <= wb_hdr.dirty;
-        own_release_q <= !wb_hdr.dirty;
-        own_applied_q <= 1'b1;
-      end
-
-      if (copy_gnt) begin
-        copy_need_q <= 1'b0;
-        copy_wait_q <= 1'b1;
-      end
-      if (copy_done_valid) begin
-        copy_wait_q  <= 1'b0;
-        copy_write_q <= 1'b1;
-        copy_slot_q  <= copy_slot;
-      end
-
-      if (write_gnt) begin
-        write_busy_q <= 1'b1;
-        if (write_slot_sel) slot_write_q <= 1'b0;
-        else if (write_copy) copy_write_q <= 1'b0;
-        else own_write_q <= 1'b0;
-      end
-      if (write_taken) write_busy_q <= 1'b0;
-
-      if (release_gnt) begin
-        if (slot_release_q) slot_release_q <= 1'b0;
-        else own_release_q <= 1'b0;
-      end
-      if (err_gnt) err_need_q <= 1'b0;
-    end
-  end
+  // memory, fill, copy and release commands, and the drain
+  fau_home_table_txn_cmd #(
+      .INDEX(INDEX)
+  ) u_cmd (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .line           (line),
+      .state_idle     (state_idle),
+      .state_result   (state_result),
+      .state_run      (state_run),
+      .state_drain    (state_drain),
+      .kind_req       (kind_req),
+      .kind_wb        (kind_wb),
+      .req_agent      (info_q.agent),
+      .req_trk        (info_q.trk),
+      .op_own         (op_own),
+      .req_live       (req_live),
+      .req_gone       (req_gone),
+      .owner_other    (owner_other),
+      .decide         (decide),
+      .decide_owned   (decide_owned),
+      .result_valid   (result_valid),
+      .result_hit     (result.kind == HOME_WAY_HIT),
+      .wb_owner_ok    (wb_owner_ok),
+      .collected      (collected),
+      .data_ready_fill(data_ready_fill),
+      .own_apply      (own_apply),
+      .read_need_q    (read_need_q),
+      .fb_data_q      (fb_data_q),
+      .wb_got_q       (wb_got_q),
+      .wb_slot_q      (wb_slot_q),
+      .wb_dirty_q     (wb_dirty_q),
+      .own_got_q      (own_got_q),
+      .own_slot_q     (own_slot_q),
+      .own_dirty_q    (own_dirty_q),
+      .fill_issued_q  (fill_issued_q),
+      .wb_take        (wb_take),
+      .wb_keep_drain  (wb_keep_drain),
+      .wb_hdr_dirty   (wb_hdr.dirty),
+      .read_want      (read_want),
+      .write_want     (write_want),
+      .write_slot     (write_slot),
+      .write_gnt      (write_gnt),
+      .write_taken    (write_taken),
+      .fill_want      (fill_want),
+      .fill           (fill),
+      .copy_want      (copy_want),
+      .copy_gnt       (copy_gnt),
+      .copy_done_valid(copy_done_valid),
+      .copy_slot      (copy_slot),
+      .release_want   (release_want),
+      .release_slot   (release_slot),
+      .release_gnt    (release_gnt),
+      .err_want       (err_want),
+      .err            (err),
+      .err_gnt        (err_gnt),
+      .drained        (drained),
+      .update_need_q  (update_need_q),
+      .wb_clear_q     (wb_clear_q),
+      .own_applied_q  (own_applied_q),
+      .write_busy_q   (write_busy_q),
+      .copy_wait_q    (copy_wait_q)
+  );
 
 endmodule

@@ -287,10 +287,10 @@ module fau_home_table_txn_equiv
   // to a transaction that asked for them
   always_comb begin
     if (rst_n) begin
-      if (snoop_done_valid) assume (u_design.snoop_wait_q);
-      if (read_done) assume (u_design.read_wait_q);
-      if (fill_done_valid) assume (u_design.fill_issued_q && !u_design.fill_done_q);
-      if (copy_done_valid) assume (u_design.copy_wait_q);
+      if (snoop_done_valid) assume (u_design.u_collect.snoop_wait_q);
+      if (read_done) assume (u_design.u_collect.read_wait_q);
+      if (fill_done_valid) assume (u_design.u_collect.fill_issued_q && !u_design.u_collect.fill_done_q);
+      if (copy_done_valid) assume (u_design.u_cmd.copy_wait_q);
       if (update_gnt) assume (design_update_want);
       if (victim_gnt) assume (design_victim_want);
       if (snoop_gnt) assume (design_snoop_want);
@@ -326,39 +326,39 @@ module fau_home_table_txn_equiv
       assert (u_design.req_reset_q == u_mutant.req_reset_q);
       assert (u_design.claim_held_q == u_mutant.claim_held_q);
       assert (u_design.skip_q == u_mutant.skip_q);
-      assert (u_design.snoop_need_q == u_mutant.snoop_need_q);
-      assert (u_design.snoop_wait_q == u_mutant.snoop_wait_q);
-      assert (u_design.snoop_hit_q == u_mutant.snoop_hit_q);
-      assert (u_design.snoop_kept_q == u_mutant.snoop_kept_q);
-      if (!ending) assert (u_design.fb_data_q == u_mutant.fb_data_q);
-      if (!ending) assert (u_design.read_need_q == u_mutant.read_need_q);
-      assert (u_design.read_wait_q == u_mutant.read_wait_q);
-      if (!ending) assert (u_design.wb_expect_q == u_mutant.wb_expect_q);
-      if (!ending) assert (u_design.wb_cancel_q == u_mutant.wb_cancel_q);
-      assert (u_design.wb_got_q == u_mutant.wb_got_q);
-      assert (u_design.wb_slot_q == u_mutant.wb_slot_q);
-      assert (u_design.wb_dirty_q == u_mutant.wb_dirty_q);
-      assert (u_design.own_got_q == u_mutant.own_got_q);
-      assert (u_design.own_slot_q == u_mutant.own_slot_q);
-      assert (u_design.own_dirty_q == u_mutant.own_dirty_q);
-      assert (u_design.own_applied_q == u_mutant.own_applied_q);
-      assert (u_design.fill_issued_q == u_mutant.fill_issued_q);
-      assert (u_design.fill_done_q == u_mutant.fill_done_q);
-      assert (u_design.fill_dropped_q == u_mutant.fill_dropped_q);
-      assert (u_design.ack_got_q == u_mutant.ack_got_q);
-      assert (u_design.way_wait_q == u_mutant.way_wait_q);
-      assert (u_design.copy_need_q == u_mutant.copy_need_q);
-      assert (u_design.copy_wait_q == u_mutant.copy_wait_q);
-      assert (u_design.copy_write_q == u_mutant.copy_write_q);
-      assert (u_design.copy_slot_q == u_mutant.copy_slot_q);
-      assert (u_design.slot_write_q == u_mutant.slot_write_q);
-      assert (u_design.slot_release_q == u_mutant.slot_release_q);
-      assert (u_design.own_write_q == u_mutant.own_write_q);
-      assert (u_design.own_release_q == u_mutant.own_release_q);
-      assert (u_design.write_busy_q == u_mutant.write_busy_q);
-      assert (u_design.err_need_q == u_mutant.err_need_q);
-      assert (u_design.update_need_q == u_mutant.update_need_q);
-      assert (u_design.wb_clear_q == u_mutant.wb_clear_q);
+      assert (u_design.u_collect.snoop_need_q == u_mutant.u_collect.snoop_need_q);
+      assert (u_design.u_collect.snoop_wait_q == u_mutant.u_collect.snoop_wait_q);
+      assert (u_design.u_collect.snoop_hit_q == u_mutant.u_collect.snoop_hit_q);
+      assert (u_design.u_collect.snoop_kept_q == u_mutant.u_collect.snoop_kept_q);
+      if (!ending) assert (u_design.u_collect.fb_data_q == u_mutant.u_collect.fb_data_q);
+      if (!ending) assert (u_design.u_collect.read_need_q == u_mutant.u_collect.read_need_q);
+      assert (u_design.u_collect.read_wait_q == u_mutant.u_collect.read_wait_q);
+      if (!ending) assert (u_design.u_collect.wb_expect_q == u_mutant.u_collect.wb_expect_q);
+      if (!ending) assert (u_design.u_collect.wb_cancel_q == u_mutant.u_collect.wb_cancel_q);
+      assert (u_design.u_collect.wb_got_q == u_mutant.u_collect.wb_got_q);
+      assert (u_design.u_collect.wb_slot_q == u_mutant.u_collect.wb_slot_q);
+      assert (u_design.u_collect.wb_dirty_q == u_mutant.u_collect.wb_dirty_q);
+      assert (u_design.u_collect.own_got_q == u_mutant.u_collect.own_got_q);
+      assert (u_design.u_collect.own_slot_q == u_mutant.u_collect.own_slot_q);
+      assert (u_design.u_collect.own_dirty_q == u_mutant.u_collect.own_dirty_q);
+      assert (u_design.u_cmd.own_applied_q == u_mutant.u_cmd.own_applied_q);
+      assert (u_design.u_collect.fill_issued_q == u_mutant.u_collect.fill_issued_q);
+      assert (u_design.u_collect.fill_done_q == u_mutant.u_collect.fill_done_q);
+      assert (u_design.u_collect.fill_dropped_q == u_mutant.u_collect.fill_dropped_q);
+      assert (u_design.u_collect.ack_got_q == u_mutant.u_collect.ack_got_q);
+      assert (u_design.u_collect.way_wait_q == u_mutant.u_collect.way_wait_q);
+      assert (u_design.u_cmd.copy_need_q == u_mutant.u_cmd.copy_need_q);
+      assert (u_design.u_cmd.copy_wait_q == u_mutant.u_cmd.copy_wait_q);
+      assert (u_design.u_cmd.copy_write_q == u_mutant.u_cmd.copy_write_q);
+      assert (u_design.u_cmd.copy_slot_q == u_mutant.u_cmd.copy_slot_q);
+      assert (u_design.u_cmd.slot_write_q == u_mutant.u_cmd.slot_write_q);
+      assert (u_design.u_cmd.slot_release_q == u_mutant.u_cmd.slot_release_q);
+      assert (u_design.u_cmd.own_write_q == u_mutant.u_cmd.own_write_q);
+      assert (u_design.u_cmd.own_release_q == u_mutant.u_cmd.own_release_q);
+      assert (u_design.u_cmd.write_busy_q == u_mutant.u_cmd.write_busy_q);
+      assert (u_design.u_cmd.err_need_q == u_mutant.u_cmd.err_need_q);
+      assert (u_design.u_cmd.update_need_q == u_mutant.u_cmd.update_need_q);
+      assert (u_design.u_cmd.wb_clear_q == u_mutant.u_cmd.wb_clear_q);
       if (!ending) assert (u_design.owner_reset_q == u_mutant.owner_reset_q);
     end
   end
@@ -368,11 +368,11 @@ module fau_home_table_txn_equiv
   always_comb begin
     if (rst_n && started_q) begin
       assert (u_design.kind_q != 2'd3);
-      if (u_design.snoop_wait_q) assert (u_design.state_q == 4'd8);
+      if (u_design.u_collect.snoop_wait_q) assert (u_design.state_q == 4'd8);
       if (u_design.state_q inside {4'd3, 4'd4, 4'd5, 4'd8, 4'd9, 4'd10, 4'd11})
         assert (u_design.have_result_q);
-      if (u_design.wb_expect_q && !u_design.wb_got_q) assert (u_design.state_q == 4'd8);
-      if (u_mutant.wb_expect_q && !u_mutant.wb_got_q) assert (u_design.state_q == 4'd8);
+      if (u_design.u_collect.wb_expect_q && !u_design.u_collect.wb_got_q) assert (u_design.state_q == 4'd8);
+      if (u_mutant.u_collect.wb_expect_q && !u_mutant.u_collect.wb_got_q) assert (u_design.state_q == 4'd8);
     end
   end
 

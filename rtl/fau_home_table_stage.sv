@@ -1,0 +1,191 @@
+module fau_home_table_stage
+  import fau_home_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // line table
+    input logic                                               run_q,
+    input logic [              HOME_LTE-1:0]                  active,
+    input logic [              HOME_LTE-1:0][HOME_LINE_W-1:0] line_q,
+    input logic [$clog2(HOME_LTE_GEN+1)-1:0]                  gen_free_q,
+    input logic [              HOME_LTE-1:0]                  move_want,
+    input logic                                               alloc_rec_valid_q,
+    input logic [            HOME_LTE_W-1:0]                  alloc_rec_lte_q,
+    input logic [           HOME_LINE_W-1:0]                  alloc_rec_line_q,
+    input logic                                               alloc_req,
+    input logic                                               alloc_wb,
+
+    // requests
+    input  logic                          ingress_table_req_valid,
+    input  home_newreq_t                  ingress_table_req,
+    output logic                          table_ingress_req_ready,
+    output logic                          req1_valid_q,
+    output home_newreq_t                  req1_q,
+    output logic         [  HOME_LTE-1:0] req_match,
+    output logic                          req_hit,
+    output logic         [HOME_LTE_W-1:0] req_hit_lte,
+    output logic                          req_miss,
+    output logic                          req_go,
+    output logic         [  HOME_LTE-1:0] append,
+
+    // CompAck
+    input  logic                         ingress_table_ack_valid,
+    input  home_ack_t                    ingress_table_ack,
+    output logic                         table_ingress_ack_ready,
+    input  logic      [    HOME_LTE-1:0] ack_hit,
+    output logic                         ack1_valid_q,
+    output logic      [HOME_AGENT_W-1:0] ack1_agent_q,
+    output logic      [ HOME_LINE_W-1:0] ack1_line_q,
+    output logic      [    HOME_LTE-1:0] ack_match,
+    output logic                         ack_err,
+
+    // write-back headers
+    input  logic                        data_table_wb_valid,
+    input  home_wb_hdr_t                data_table_wb,
+    output logic                        table_data_wb_ready,
+    input  logic         [HOME_LTE-1:0] wb_join,
+    input  logic         [HOME_LTE-1:0] wb_keep,
+    input  logic         [HOME_LTE-1:0] wb_hold,
+    output logic                        wb1_valid_q,
+    output home_wb_hdr_t                wb1_q,
+    output logic         [HOME_LTE-1:0] wb_match,
+    output logic                        wb_drop,
+    output logic                        wb_err,
+    output logic                        wb_go,
+    output logic                        wb_take,
+
+    // agent state
+    input logic [HOME_AGENTS-1:0] ingress_agent_ready,
+    input logic [HOME_AGENTS-1:0] ingress_sweep_mask
+);
+
+  localparam int unsigned LTE = HOME_LTE;
+  localparam int unsigned GEN_CNT_W = $clog2(HOME_LTE_GEN + 1);
+
+  function automatic logic [HOME_LTE_W-1:0] lte_index(logic [LTE-1:0] vector);
+    logic [HOME_LTE_W-1:0] index;
+    index = '0;
+    for (int i = LTE - 1; i >= 0; i--) begin
+      if (vector[i]) index = HOME_LTE_W'(i);
+    end
+    return index;
+  endfunction
+
+  logic req_take;
+  logic wb_matched;
+  logic wb_joined;
+
+  // search ports
+  fau_home_table_cam u_req_cam (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lte_active (active),
+      .lte_line   (line_q),
+      .search_load(ingress_table_req_valid && table_ingress_req_ready),
+      .search_line(ingress_table_req.line),
+      .search_hold(req1_valid_q && !req_go),
+      .alloc_valid(alloc_rec_valid_q),
+      .alloc_lte  (alloc_rec_lte_q),
+      .alloc_line (alloc_rec_line_q),
+      .match      (req_match)
+  );
+
+  fau_home_table_cam u_ack_cam (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lte_active (active),
+      .lte_line   (line_q),
+      .search_load(ingress_table_ack_valid && table_ingress_ack_ready),
+      .search_line(ingress_table_ack.line),
+      .search_hold(1'b0),
+      .alloc_valid(alloc_rec_valid_q),
+      .alloc_lte  (alloc_rec_lte_q),
+      .alloc_line (alloc_rec_line_q),
+      .match      (ack_match)
+  );
+
+  fau_home_table_cam u_wb_cam (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lte_active (active),
+      .lte_line   (line_q),
+      .search_load(data_table_wb_valid && table_data_wb_ready),
+      .search_line(data_table_wb.line),
+      .search_hold(wb1_valid_q),
+      .alloc_valid(alloc_rec_valid_q),
+      .alloc_lte  (alloc_rec_lte_q),
+      .alloc_line (alloc_rec_line_q),
+      .match      (wb_match)
+  );
+
+  // request stage
+  assign req_hit = req1_valid_q && (req_match != '0);
+  assign req_hit_lte = lte_index(req_match);
+  assign req_miss = req1_valid_q && (req_match == '0);
+  assign req_go = req_hit || alloc_req;
+  assign req_take = ingress_table_req_valid && table_ingress_req_ready;
+  assign append = req_hit ? (LTE'(1) << req_hit_lte) : '0;
+
+  // a request is taken only with a general entry left for it after the one in the stage
+  always_comb begin
+    table_ingress_req_ready = run_q && (move_want == '0) && (!req1_valid_q || req_go);
+    if (req_miss)
+      table_ingress_req_ready = table_ingress_req_ready && (gen_free_q >= GEN_CNT_W'(2));
+    else table_ingress_req_ready = table_ingress_req_ready && (gen_free_q != '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req1_valid_q <= 1'b0;
+      req1_q       <= '0;
+    end else begin
+      if (req_take) req1_q <= ingress_table_req;
+      if (req_take) req1_valid_q <= 1'b1;
+      else if (req_go) req1_valid_q <= 1'b0;
+    end
+  end
+
+  // CompAck stage, never stalls
+  assign table_ingress_ack_ready = run_q;
+  assign ack_err = ack1_valid_q && (ack_hit == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack1_valid_q <= 1'b0;
+      ack1_agent_q <= '0;
+      ack1_line_q  <= '0;
+    end else begin
+      ack1_valid_q <= ingress_table_ack_valid && table_ingress_ack_ready;
+      if (ingress_table_ack_valid && table_ingress_ack_ready) begin
+        ack1_agent_q <= ingress_table_ack.agent;
+        ack1_line_q  <= ingress_table_ack.line;
+      end
+    end
+  end
+
+  // write-back header stage
+  assign wb_matched = wb1_valid_q && (wb_match != '0);
+  assign wb_joined = (wb_join != '0) || (wb_keep != '0);
+  assign wb_drop = wb_matched && (wb_hold == '0) && !wb_joined && !ack_err;
+  assign wb_err = wb_drop && ingress_agent_ready[wb1_q.agent] && !ingress_sweep_mask[wb1_q.agent];
+  assign wb_go = (wb_matched && (wb_hold == '0) && (wb_joined || !ack_err)) || alloc_wb;
+  assign wb_take = wb1_valid_q && wb_go;
+  // the header ready is a flop, because the judgement above is too late to reach the data path
+  assign table_data_wb_ready = run_q && !wb1_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb1_valid_q <= 1'b0;
+      wb1_q       <= '0;
+    end else begin
+      if (data_table_wb_valid && table_data_wb_ready) begin
+        wb1_valid_q <= 1'b1;
+        wb1_q       <= data_table_wb;
+      end else if (wb_go) begin
+        wb1_valid_q <= 1'b0;
+      end
+    end
+  end
+
+endmodule
