@@ -123,6 +123,26 @@ CompAcks and write-back headers are compared with the active lines by CAM
 ports of their own. A snoop filter victim is compared too, to find a victim
 whose line became active after the victim was chosen.
 
+The line table is split into these modules.
+
+==============================  ==============================================================
+Module                          Job
+==============================  ==============================================================
+``fau_home_table``              entries and per-line queues, allocation, victim search, ends
+                                of transactions and head loads, one transaction per entry
+``fau_home_table_stage``        request, CompAck and write-back header stages with their CAM
+                                ports
+``fau_home_table_out``          command picks, slot releases, errors and the sweep view
+``fau_home_table_cam``          one CAM port
+``fau_home_table_pick``         one command pick
+``fau_home_table_txn``          transaction state, record, lookup and decision, snoop and
+                                update commands
+``fau_home_table_txn_collect``  snoop responses, memory reads, write-backs, fill and CompAck
+                                of one transaction
+``fau_home_table_txn_cmd``      memory read, fill, copy, write, release and error commands and
+                                the drain
+==============================  ==============================================================
+
 Transactions
 ------------
 

@@ -888,7 +888,10 @@ Results
 
 The figures below were measured over 79 runs of ``home.list`` and 11 of
 ``home_sf.list``, all passed. ``reset_queued_victim``, which was added to
-``home.list`` later, was not part of that run. ``fau_home_pkg.sv``,
+``home.list`` later, was not part of that run. The run was made before the line table
+and its transaction were split into the modules of
+``doc/home_architecture.rst``, so the files and lines below are those of
+that run. ``make coverage`` has not been run on the split. ``fau_home_pkg.sv``,
 ``fau_home_top.sv`` and ``fau_home_sf_bank.sv`` have no coverage points.
 
 ==========================  ========  =========  =========  =========
