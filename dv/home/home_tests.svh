@@ -111,6 +111,8 @@ class home_tests;
       "reset_owner_wb_pending":       reset_owner_wb_pending();
       "reset_owner_at_lookup":        reset_owner_at_lookup();
       "err_lost_saturates":           err_lost_saturates();
+      "reset_overlap_other_wb":       reset_overlap_other_wb();
+      "reset_ack_queued":             reset_ack_queued();
       default: home_report::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1633,5 +1635,77 @@ class home_tests;
     env.expect_reg(REG_LOG_COUNT, 32'h0, 32'hff0f, "LOG_COUNT after popping and clearing");
     share(1, BASE + 42'h1);
     env.drain();
+  endtask
+
+  // the CompAck and the write-back of a requester go in the same cycle, after a write-back of
+  // the line from an agent that never held it, and both agents are reset just after; the
+  // requester's write-back was taken whole and must reach memory
+  task reset_overlap_other_wb();
+    for (int delay = 0; delay < 8; delay++) begin
+      line_t line = BASE + 42'h8200 + line_t'(delay);
+      home_request r;
+      longint wbs;
+      line_data_t stray;
+      for (int w = 0; w < 16; w++) stray[32*w+:32] = $urandom();
+      env.agents[1].hold_acks = 1;
+      r = env.agents[1].request(line, HOME_OP_READ_OWN);
+      env.wait_filled(r);
+      env.agents[1].write(line);
+      void'(env.agents[1].evict(line, 1));
+      env.cycles(10);
+      env.raw_wb(2, line, 0, 1, stray[255:0]);
+      env.raw_wb(2, line, 1, 1, stray[511:256]);
+      while (env.raw_q[2].size() > 0 || env.raw_cur[2] != null) env.cycles(1);
+      fork
+        env.reset_agent(2, 30);
+      join_none
+      wbs = env.wbs;
+      env.agents[1].release_all();
+      for (int n = 0; n < 200 && env.wbs == wbs; n++) env.cycles(1);
+      env.cycles(delay);
+      env.reset_agent(1, 30);
+      settle(100);
+      expect_memory(line, $sformatf("after the reset requester's write-back, delay %0d", delay));
+    end
+    share(3, BASE + 42'h8200);
+    env.drain(0);
+  endtask
+
+  // a CompAck is taken behind one that waits for its error report, and its agent is reset
+  // before it reaches the line table; the write-back that overtook it must still be applied
+  task reset_ack_queued();
+    line_t line = BASE + 42'h8300;
+    int blocker = 50;
+    home_request r;
+    longint wbs;
+    longint acks;
+    env.agents[1].hold_acks = 1;
+    r = env.agents[1].request(line, HOME_OP_READ_OWN);
+    env.wait_filled(r);
+    env.agents[1].write(line);
+    wbs = env.wbs;
+    void'(env.agents[1].evict(line));
+    for (int n = 0; n < 200 && env.wbs == wbs; n++) env.cycles(1);
+    env.cycles(20);
+
+    // reserved opcodes keep the error report busy, so a CompAck of an agent whose ready is low
+    // waits in the CompAck queue
+    fork
+      env.reset_agent(blocker, 300);
+    join_none
+    env.cycles(2);
+    for (int i = 0; i < 60; i++) env.raw_request(2, i % 64, 2, BASE + 42'h8400 + line_t'(i));
+    env.cycles(3);
+    env.raw_ack(blocker, line);
+    while (env.raw_q[1].size() > 0 || env.raw_cur[1] != null) env.cycles(1);
+    acks = env.acks;
+    env.agents[1].release_all();
+    for (int n = 0; n < 200 && env.acks == acks; n++) env.cycles(1);
+    if (env.acks == acks) home_report::error("the CompAck was not taken");
+    env.reset_agent(1, 20);
+    settle(100);
+    expect_memory(line, "after a CompAck taken before its agent's reset");
+    share(3, line);
+    env.drain(0);
   endtask
 endclass
