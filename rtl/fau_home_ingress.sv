@@ -23,6 +23,8 @@ module fau_home_ingress
     input  logic         [ HOME_REQ_W-1:0] table_ingress_rb_free_entry,
     output logic                           ingress_table_ack_valid,
     output home_ack_t                      ingress_table_ack,
+    output logic                           ingress_table_ack_gone,
+    output logic         [HOME_AGENTS-1:0] ingress_table_ack_agents,
     input  logic                           table_ingress_ack_ready,
     output logic                           ingress_data_wb_valid,
     output home_wb_t                       ingress_data_wb,
@@ -172,6 +174,9 @@ module fau_home_ingress
       .out_live      (req_live),
       .out_gone      (req_gone),
       .out_done      (req_done),
+      // verilator lint_off PINCONNECTEMPTY
+      .wait_agents   (),
+      // verilator lint_on PINCONNECTEMPTY
       .agent_fell    (agent_fell)
   );
 
@@ -281,15 +286,17 @@ module fau_home_ingress
       .out_live      (ack_live),
       .out_gone      (ack_gone),
       .out_done      (ack_done),
+      .wait_agents   (ingress_table_ack_agents),
       .agent_fell    (agent_fell)
   );
 
-  // a CompAck whose agent went down while it waited here is owed to no transaction any more
+  // A CompAck taken before its agent went down still goes to the table, because a write-back
+  // of the requester may wait for it there. It is marked so that a miss is not logged.
   assign ack_err = ack_valid && home_ready && !ack_live && !req_err;
-  assign ingress_table_ack_valid = ack_valid && home_ready && ack_live && !ack_gone;
+  assign ingress_table_ack_valid = ack_valid && home_ready && ack_live;
   assign ingress_table_ack = ack;
-  assign ack_done = ack_err || (ack_valid && home_ready && ack_live &&
-      (ack_gone || table_ingress_ack_ready));
+  assign ingress_table_ack_gone = ack_gone;
+  assign ack_done = ack_err || (ack_valid && home_ready && ack_live && table_ingress_ack_ready);
 
   // write-back beats
   // Beats are judged against the write-back open at the channel, so that a beat 0 whose agent

@@ -23,6 +23,7 @@ module fau_home_ingress_skid
     output logic                    out_live,
     output logic                    out_gone,
     input  logic                    out_done,
+    output logic [ HOME_AGENTS-1:0] wait_agents,
 
     input logic [HOME_AGENTS-1:0] agent_fell
 );
@@ -68,9 +69,17 @@ module fau_home_ingress_skid
   assign out_live       = waiting ? entry_q[0].live : in_live;
   assign out_gone       = waiting && gone_now[0];
 
-  assign pop            = waiting && out_done;
-  assign push           = in_take && !(!waiting && out_done);
-  assign push_slot      = (count_q == 2'd1) && !pop;
+  // agents of the transfers waiting here that were taken live
+  always_comb begin
+    wait_agents = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if ((32'(count_q) > i) && entry_q[i].live) wait_agents[entry_q[i].agent] = 1'b1;
+    end
+  end
+
+  assign pop       = waiting && out_done;
+  assign push      = in_take && !(!waiting && out_done);
+  assign push_slot = (count_q == 2'd1) && !pop;
 
   always_comb begin
     entry_d = entry_q;

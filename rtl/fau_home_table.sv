@@ -14,9 +14,11 @@ module fau_home_table
     output logic         [HOME_REQ_W-1:0] table_ingress_rb_free_entry,
 
     // CompAck
-    input  logic      ingress_table_ack_valid,
-    input  home_ack_t ingress_table_ack,
-    output logic      table_ingress_ack_ready,
+    input  logic                        ingress_table_ack_valid,
+    input  home_ack_t                   ingress_table_ack,
+    input  logic                        ingress_table_ack_gone,
+    input  logic      [HOME_AGENTS-1:0] ingress_table_ack_agents,
+    output logic                        table_ingress_ack_ready,
 
     // write-back headers
     input  logic         data_table_wb_valid,
@@ -293,6 +295,7 @@ module fau_home_table
       .append                 (append),
       .ingress_table_ack_valid(ingress_table_ack_valid),
       .ingress_table_ack      (ingress_table_ack),
+      .ingress_table_ack_gone (ingress_table_ack_gone),
       .table_ingress_ack_ready(table_ingress_ack_ready),
       .ack_hit                (ack_hit),
       .ack1_valid_q           (ack1_valid_q),
@@ -651,7 +654,9 @@ module fau_home_table
         .wb_hold(wb_hold[i]),
         .own_wait(own_wait[i]),
         .ack_match(ack1_valid_q && ack_match[i]),
+        .ack_stage_valid(ack1_valid_q),
         .ack_agent(ack1_agent_q),
+        .ack_agents(ingress_table_ack_agents),
         .ack_hit(ack_hit[i]),
         .err_want(err_want[i]),
         .err(err_entry[i]),

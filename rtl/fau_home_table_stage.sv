@@ -32,6 +32,7 @@ module fau_home_table_stage
     // CompAck
     input  logic                         ingress_table_ack_valid,
     input  home_ack_t                    ingress_table_ack,
+    input  logic                         ingress_table_ack_gone,
     output logic                         table_ingress_ack_ready,
     input  logic      [    HOME_LTE-1:0] ack_hit,
     output logic                         ack1_valid_q,
@@ -73,6 +74,7 @@ module fau_home_table_stage
   endfunction
 
   logic req_take;
+  logic ack1_gone_q;
   logic wb_matched;
   logic wb_joined;
 
@@ -147,19 +149,23 @@ module fau_home_table_stage
   end
 
   // CompAck stage, never stalls
+  // a CompAck whose agent fell while it waited in ingress goes unlogged, because the
+  // transaction it belongs to waits for it
   assign table_ingress_ack_ready = run_q;
-  assign ack_err = ack1_valid_q && (ack_hit == '0);
+  assign ack_err = ack1_valid_q && (ack_hit == '0) && !ack1_gone_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack1_valid_q <= 1'b0;
       ack1_agent_q <= '0;
       ack1_line_q  <= '0;
+      ack1_gone_q  <= 1'b0;
     end else begin
       ack1_valid_q <= ingress_table_ack_valid && table_ingress_ack_ready;
       if (ingress_table_ack_valid && table_ingress_ack_ready) begin
         ack1_agent_q <= ingress_table_ack.agent;
         ack1_line_q  <= ingress_table_ack.line;
+        ack1_gone_q  <= ingress_table_ack_gone;
       end
     end
   end

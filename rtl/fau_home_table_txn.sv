@@ -95,7 +95,9 @@ module fau_home_table_txn
     output logic                            wb_hold,
     output logic                            own_wait,
     input  logic                            ack_match,
+    input  logic                            ack_stage_valid,
     input  logic         [HOME_AGENT_W-1:0] ack_agent,
+    input  logic         [ HOME_AGENTS-1:0] ack_agents,
     output logic                            ack_hit,
 
     // errors
@@ -554,7 +556,9 @@ module fau_home_table_txn
       .wb_hold          (wb_hold),
       .own_wait         (own_wait),
       .ack_match        (ack_match),
+      .ack_stage_valid  (ack_stage_valid),
       .ack_agent        (ack_agent),
+      .ack_agents       (ack_agents),
       .ack_hit          (ack_hit),
       .collected        (collected),
       .data_ready_fill  (data_ready_fill),

@@ -68,7 +68,9 @@ module fau_home_table_txn_collect
     output logic                            wb_hold,
     output logic                            own_wait,
     input  logic                            ack_match,
+    input  logic                            ack_stage_valid,
     input  logic         [HOME_AGENT_W-1:0] ack_agent,
+    input  logic         [ HOME_AGENTS-1:0] ack_agents,
     output logic                            ack_hit,
 
     // collection
@@ -108,12 +110,14 @@ module fau_home_table_txn_collect
   logic judge;
   logic wb_keep_run;
   logic wb_other;
+  logic ack_pending;
 
   // collection state
   // a reset agent's write-back header that is still on its way from the port was taken whole
   // before the reset, so the owner's data counts as lost only once no header of it is left
   assign owner_pending = wb_agents[owner_q] || (wb_stage_valid && (wb_hdr.agent == owner_q));
   assign req_pending = wb_agents[req_agent] || (wb_stage_valid && (wb_hdr.agent == req_agent));
+  assign ack_pending = ack_agents[req_agent] || (ack_stage_valid && (ack_agent == req_agent));
   assign owner_dead = owner_reset_q || !owner_live;
   assign owner_lost = owner_dead && !owner_pending;
   assign wb_cancel = wb_expect_q && !wb_got_q && owner_lost;
@@ -129,6 +133,7 @@ module fau_home_table_txn_collect
     collected = state_run && data_ready && !wb_match;
     if (kind_req) begin
       collected = collected && !way_wait_q && !(req_gone && req_pending) &&
+          !(req_gone && ack_pending && !ack_got_q) &&
           (fill_done_q || (!fill_issued_q && req_gone)) &&
           (ack_got_q || req_gone || fill_dropped_q);
     end

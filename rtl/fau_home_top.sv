@@ -91,6 +91,8 @@ module fau_home_top
   logic                [ HOME_REQ_W-1:0] table_ingress_rb_free_entry;
   logic                                  ingress_table_ack_valid;
   home_ack_t                             ingress_table_ack;
+  logic                                  ingress_table_ack_gone;
+  logic                [HOME_AGENTS-1:0] ingress_table_ack_agents;
   logic                                  table_ingress_ack_ready;
 
   // write-back intake
@@ -197,6 +199,8 @@ module fau_home_top
       .table_ingress_rb_free_entry(table_ingress_rb_free_entry),
       .ingress_table_ack_valid    (ingress_table_ack_valid),
       .ingress_table_ack          (ingress_table_ack),
+      .ingress_table_ack_gone     (ingress_table_ack_gone),
+      .ingress_table_ack_agents   (ingress_table_ack_agents),
       .table_ingress_ack_ready    (table_ingress_ack_ready),
       .ingress_data_wb_valid      (ingress_data_wb_valid),
       .ingress_data_wb            (ingress_data_wb),
@@ -226,6 +230,8 @@ module fau_home_top
       .table_ingress_rb_free_entry(table_ingress_rb_free_entry),
       .ingress_table_ack_valid    (ingress_table_ack_valid),
       .ingress_table_ack          (ingress_table_ack),
+      .ingress_table_ack_gone     (ingress_table_ack_gone),
+      .ingress_table_ack_agents   (ingress_table_ack_agents),
       .table_ingress_ack_ready    (table_ingress_ack_ready),
       .data_table_wb_valid        (data_table_wb_valid),
       .data_table_wb              (data_table_wb),

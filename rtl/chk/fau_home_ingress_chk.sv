@@ -21,6 +21,7 @@ module fau_home_ingress_chk
     input logic         [ HOME_REQ_W-1:0] table_ingress_rb_free_entry,
     input logic                           ingress_table_ack_valid,
     input home_ack_t                      ingress_table_ack,
+    input logic                           ingress_table_ack_gone,
     input logic                           table_ingress_ack_ready,
     input logic                           ingress_data_wb_valid,
     input home_wb_t                       ingress_data_wb,
@@ -159,8 +160,7 @@ module fau_home_ingress_chk
   assign error_expected = req_err || ack_err || wb_err;
 
   assign req_done = req_err || ingress_table_req_valid;
-  assign ack_done = ack_err || ingress_table_ack_valid ||
-      (ack_head_valid && home_ready && ack_head.live && ack_head.gone);
+  assign ack_done = ack_err || ingress_table_ack_valid;
   assign wb_done = wb_err || (wb_head_valid && !wb_head.bad && !wb_head.wb.beat) ||
       (wb_out_take && !ingress_data_wb.beat);
 
@@ -277,13 +277,13 @@ module fau_home_ingress_chk
   a_free_of_busy_entry :
   assert property (table_ingress_rb_free_valid |-> !free_q[table_ingress_rb_free_entry]);
 
-  // CompAcks
+  // CompAcks, also those whose agent went down while they waited
   a_ack_forwarded_in_order :
   assert property (ingress_table_ack_valid |-> ack_head_valid && ack_head.live &&
-      !ack_head.gone && ingress_table_ack == ack_head.ack);
+      ingress_table_ack == ack_head.ack && ingress_table_ack_gone == ack_head.gone);
 
   a_ack_taken :
-  assert property (ack_head_valid && home_ready && ack_head.live && !ack_head.gone &&
+  assert property (ack_head_valid && home_ready && ack_head.live &&
       table_ingress_ack_ready |-> ingress_table_ack_valid);
 
   // write-back beats to the data path
@@ -357,6 +357,7 @@ bind fau_home_ingress fau_home_ingress_chk u_fau_home_ingress_chk (
     .table_ingress_rb_free_entry(table_ingress_rb_free_entry),
     .ingress_table_ack_valid    (ingress_table_ack_valid),
     .ingress_table_ack          (ingress_table_ack),
+    .ingress_table_ack_gone     (ingress_table_ack_gone),
     .table_ingress_ack_ready    (table_ingress_ack_ready),
     .ingress_data_wb_valid      (ingress_data_wb_valid),
     .ingress_data_wb            (ingress_data_wb),
