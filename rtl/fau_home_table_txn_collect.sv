@@ -109,7 +109,6 @@ module fau_home_table_txn_collect
   logic owner_lost;
   logic judge;
   logic wb_keep_run;
-  logic wb_other;
   logic ack_pending;
 
   // collection state
@@ -151,14 +150,14 @@ module fau_home_table_txn_collect
   // A requester reset after its CompAck can still have a whole write-back of the line on its
   // way. The entry waits for it in the drain and writes it to memory, because the final update
   // drops the requester and a header judged later would find no owner. A header of another
-  // agent held here ends the wait, since the awaited one may be queued behind it.
-  assign wb_other = wb_match && (wb_hdr.agent != req_agent);
+  // agent is not held during the wait, because the awaited one may be queued behind it. It is
+  // dropped at once, as it would find no owner after the update either.
   assign own_wait = kind_req && op_own && ack_got_q && !own_got_q && req_gone && req_pending &&
-      !wb_other && (state_drain || state_update);
+      (state_drain || state_update);
   assign wb_keep_drain = wb_match && kind_req && op_own && ack_got_q && !own_got_q && req_gone &&
       (wb_hdr.agent == req_agent) && (state_drain || state_update);
   assign wb_keep = wb_keep_run || wb_keep_drain;
-  assign wb_hold = wb_match && !judge && !wb_keep_drain;
+  assign wb_hold = wb_match && !judge && !own_wait;
 
   assign ack_hit = ack_match && kind_req && state_run && fill_issued_q && !ack_got_q &&
       (ack_agent == req_agent);

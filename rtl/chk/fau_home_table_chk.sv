@@ -59,6 +59,7 @@ module fau_home_table_chk
     input logic                  wb1_valid_q,
     input logic                  wb_go,
     input logic                  wb_drop,
+    input logic [  HOME_LTE-1:0] wb_keep,
     input logic [  HOME_LTE-1:0] own_wait,
     input logic                  lookup_direct_gnt,
     input logic [HOME_LTE_W-1:0] lookup_direct_lte,
@@ -304,10 +305,16 @@ module fau_home_table_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (table_sf_sweep_mask & wb_held & ~ingress_agent_ready) == '0);
 
-  // a whole write-back awaited by the entry of its reset requester is taken, never dropped
+  // a header is never held by an entry that waits for its reset requester's write-back, which
+  // may be queued behind it
+  a_own_wait_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wb1_valid_q && ((wb_match & own_wait) != '0) |-> wb_go);
+
+  // the awaited write-back itself is kept, never dropped
   a_own_wb_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wb1_valid_q && ((wb_match & own_wait) != '0) |-> wb_go && !wb_drop);
+    wb1_valid_q && ((wb_match & own_wait & wb_keep) != '0) |-> !wb_drop);
 
   // verilator lint_on SYNCASYNCNET
 
@@ -364,6 +371,7 @@ bind fau_home_table fau_home_table_chk u_fau_home_table_chk (
     .wb1_valid_q                (wb1_valid_q),
     .wb_go                      (wb_go),
     .wb_drop                    (wb_drop),
+    .wb_keep                    (wb_keep),
     .own_wait                   (own_wait),
     .lookup_direct_gnt          (lookup_direct_gnt),
     .lookup_direct_lte          (lookup_direct.lte),
