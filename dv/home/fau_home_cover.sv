@@ -30,7 +30,11 @@ module fau_home_cover
     input logic             ack_got,
     input logic             own_got,
     input logic             owner_gone,
-    input logic             wb_cancel
+    input logic             wb_cancel,
+    input logic             req_gone,
+    input logic             ack_hit,
+    input logic             own_wait,
+    input logic             wb_match
 );
 
   logic snoop_hit;
@@ -121,6 +125,10 @@ module fau_home_cover
   cover property (@(posedge clk) disable iff (!rst_n) snoop_done_valid && snoop_done.lost);
   reset_owner_before_wb :
   cover property (@(posedge clk) disable iff (!rst_n) wb_cancel);
+  reset_requester_late_compack :
+  cover property (@(posedge clk) disable iff (!rst_n) req_gone && ack_hit);
+  reset_requester_other_wb :
+  cover property (@(posedge clk) disable iff (!rst_n) own_wait && wb_match && wb_take && !wb_keep);
 
 endmodule
 
@@ -170,7 +178,8 @@ module fau_home_ingress_cover
     input logic [HOME_AGENT_W-1:0] req_agent,
     input logic [ HOME_AGENTS-1:0] agent_ready,
     input logic                    hold_abandon,
-    input logic                    wbuf_full_wait
+    input logic                    wbuf_full_wait,
+    input logic                    ack_gone_passed
 );
 
   logic                   home_ready_q;
@@ -203,6 +212,8 @@ module fau_home_ingress_cover
   cover property (@(posedge clk) disable iff (!rst_n) hold_abandon);
   write_buffer_full :
   cover property (@(posedge clk) disable iff (!rst_n) wbuf_full_wait);
+  reset_compack_queued :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_gone_passed);
 
 endmodule
 
@@ -304,7 +315,11 @@ bind fau_home_table_txn fau_home_cover u_fau_home_cover (
     .ack_got          (ack_got_q),
     .own_got          (own_got_q),
     .owner_gone       (owner_gone),
-    .wb_cancel        (wb_cancel)
+    .wb_cancel        (wb_cancel),
+    .req_gone         (req_gone),
+    .ack_hit          (ack_hit),
+    .own_wait         (own_wait),
+    .wb_match         (wb_match)
 );
 
 bind fau_home_table fau_home_table_cover u_fau_home_table_cover (
@@ -331,7 +346,9 @@ bind fau_home_ingress fau_home_ingress_cover u_fau_home_ingress_cover (
     .agent_ready                (agent_home_ready),
     .hold_abandon               (hold_abandon),
     .wbuf_full_wait             (agent_home_wb_valid && open_q &&
-                                 (wb_need_q > data_ingress_wbuf_free))
+                                 (wb_need_q > data_ingress_wbuf_free)),
+    .ack_gone_passed            (ingress_table_ack_valid && table_ingress_ack_ready &&
+                                 ingress_table_ack_gone)
 );
 
 bind fau_home_data fau_home_data_cover u_fau_home_data_cover (
