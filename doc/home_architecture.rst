@@ -103,8 +103,11 @@ falls while it waits in the queue, it is passed on with ``gone`` set, as a
 request in the buffer would be.
 
 A CompAck goes to the table in the cycle it is taken unless an older one
-waits. A CompAck whose agent's ready falls while it waits is dropped without a
-log entry, because the transaction of a reset requester completes without it.
+waits. A CompAck whose agent's ready falls while it waits still goes to the
+table, marked with ``ingress_table_ack_gone`` so that it is not logged when no
+transaction takes it. Ingress reports the agents of the CompAcks that wait
+(``ingress_table_ack_agents``), because the transaction of a reset requester
+waits for its CompAck when a write-back of the requester is kept for it.
 The error report of ingress takes one entry a cycle, a request ahead of a
 CompAck ahead of a write-back beat, and the others wait in their queues.
 
@@ -219,9 +222,10 @@ Four rules keep that state in place until the header has been judged:
   join. An eviction keeps a reset owner in its recorded entry for the same
   reason.
 * A request transaction whose requester is reset does not end its collection
-  while a header of the requester waits. A write-back of the requester kept
-  for its CompAck is released unwritten if the CompAck was not taken before
-  the reset, and written to memory if dirty when it was.
+  while a header or a CompAck of the requester waits in ingress or in the
+  table's stages. A write-back of the requester kept for its CompAck is
+  released unwritten if the CompAck was not taken before the reset, and
+  written to memory if dirty when it was.
 * A ReadOwn requester that is reset after its CompAck arrived can still have
   a whole write-back of the line on its way. Its transaction stays in the
   drain, or returns to it from the update, while a header of the requester is
@@ -229,8 +233,9 @@ Four rules keep that state in place until the header has been judged:
   any copy of snoop hit data, and the update then removes the requester.
   Without the wait the update would remove the requester first, and the
   header would find no owner and be dropped. A header of another agent for
-  the same line that is held in the header stage ends the wait, because the
-  awaited header can be queued behind it.
+  the same line that reaches the header stage during the wait is not held
+  there, because the awaited header can be queued behind it. It is dropped at
+  once, since it would find no owner after the update either.
 
 Snoop filter pipeline
 ---------------------

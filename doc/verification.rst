@@ -1059,6 +1059,13 @@ Point                                 Module                      Reached when  
                                                                                                             reset_agent_mid_traffic
 ``reset_owner_before_wb``             ``fau_home_cover``          the owner resets after a miss, before     reset_owner_wb_pending
                                                                   its write-back
+``reset_requester_late_compack``      ``fau_home_cover``          a CompAck arrives for a requester that    not measured, added after the run
+                                                                  was already reset
+``reset_requester_other_wb``          ``fau_home_cover``          another agent's write-back of the line    not measured, added after the run
+                                                                  is dropped while the entry waits for its
+                                                                  reset requester's write-back
+``reset_compack_queued``              ``fau_home_ingress_cover``  a CompAck whose agent reset while it      not measured, added after the run
+                                                                  waited in ingress goes to the line table
 ``reset_half_wb_dropped``             ``fau_home_ingress_cover``  beat 0 of a write-back is held in         reset_half_wb
                                                                   ingress when its agent resets
 ``reset_fill_withdrawn``              ``fau_home_data_cover``     a fill is dropped because its agent       reset_requester_fill_pending,
