@@ -418,16 +418,6 @@ Macros count as cells.
   stage into the transactions (-458 to -368 ps), the line table's update into
   the snoop filter (-644.7 ps, mostly inside the snoop filter), and the
   register file's `pslverr` from `penable` (-127.1 ps).
-- Two agent reset corners lose a write-back that the home took whole, and
-  their tests fail (`dv/tests/cases/home_known.list`). In
-  `reset_overlap_other_wb` another agent's write-back header for the same
-  line waits in the line table's header stage while a reset requester's
-  transaction waits for the requester's own write-back, and the transaction
-  stops waiting, so that write-back never reaches memory (two agents reset at
-  overlapping times). In `reset_ack_queued` a CompAck waits in ingress's
-  CompAck queue when its agent's ready falls and is dropped there, so a
-  write-back of that requester kept for the CompAck is dropped too, although
-  the home took the CompAck.
 - The cover point `reset_owner_before_snoop` is not reached by any test
   (`dv/home_cover_exclude.txt`, marked `known:`). `make coverage` reports it
   and does not fail on it.
