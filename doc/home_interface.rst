@@ -364,8 +364,10 @@ These cases follow from the rules above:
   data is kept and memory is not read.
 * Any other write-back whose two beats were both taken before the agent's
   ready fell is kept like any other, and its data reaches memory.
-* A write-back of a reset requester that was kept for its CompAck is dropped,
-  and memory keeps the data the requester was filled with.
+* A write-back of a reset requester that was kept for its CompAck is dropped
+  if the CompAck was not taken before the agent's ready fell, and memory keeps
+  the data the requester was filled with. A CompAck taken before the fall
+  counts as arrived, so such a write-back is then applied.
 * A reset owner that kept a SHARED copy after a SHARE is not recorded as a
   sharer.
 * Messages of the agent still in the fabric when its ready falls are dropped
@@ -375,6 +377,41 @@ These cases follow from the rules above:
 A request from an agent whose ready is low is an error (``NOT_READY``). An
 agent may send a request in the first cycle after its ready rises. It is
 started once the sweep of its reset has ended.
+
+A message taken from the agent before its ready fell can still wait inside
+the home when the ready falls. The table gives the outcome for each place
+where it can wait. The places are named as in the home node's
+microarchitecture, and a message is judged the same wherever it waits. Taken
+means that the message, or both beats of a write-back, transferred on its
+channel in a cycle where the agent's ready was high. A reset never drops a
+message of another agent, and the other agents' requests and write-backs
+waiting beside it are served as usual.
+
+=========================  ==========================  ==============================================
+Message                    Where it waits              Outcome
+=========================  ==========================  ==============================================
+request                    request skid queue, line    completes without a fill when it reaches the
+                           table request stage         head of its line's queue
+CompAck                    CompAck queue, line table   counts as arrived: the transaction ends, and a
+                           CompAck stage               write-back of the agent that it kept is
+                                                       written to memory if dirty
+write-back, beat 0 only    write-back beat queue       dropped, and a transaction that waits for it
+                                                       reads memory
+write-back, both beats     write-back beat queue,      kept and judged like any other write-back,
+                           data path header queue,     against what the agent held when its beats
+                           line table header stage     were taken, so an owner's data reaches memory.
+                                                       This holds for the write-back of a requester
+                                                       whose CompAck was taken, and a transaction
+                                                       that waits for it goes on waiting while
+                                                       write-backs of other agents wait in these
+                                                       places
+snoop response             snoop engine                a hit whose two beats were both taken is kept,
+                                                       and a hit still missing its beat 1 is dropped
+                                                       and counts as a miss
+fill, snoop                data path fill queue and    withdrawn, and a fill beat or snoop taken in
+                           sender, snoop engine        the cycle the ready falls is discarded by the
+                                                       fabric
+=========================  ==========================  ==============================================
 
 Registers
 ---------
