@@ -957,121 +957,150 @@ excluded.
 The tests that reached each point in the run of the figures above are
 listed below.
 
-====================================  ==========================  ========================================  ========================================
-Point                                 Module                      Reached when                              Reached by
-====================================  ==========================  ========================================  ========================================
-``grant_not_held_shared``             ``fau_home_cover``          ReadShared finds the line held by no      grant_not_held_shared, grant_shared_own,
-                                                                  agent                                     grant_shared_own_outsider and 32 more
-``grant_not_held_own``                ``fau_home_cover``          ReadOwn finds the line held by no agent   grant_not_held_own, grant_owned_own_hit,
-                                                                                                            grant_owned_own_miss and 52 more
-``grant_shared_shared``               ``fau_home_cover``          ReadShared finds sharers                  grant_shared_own,
-                                                                                                            grant_shared_own_outsider,
-                                                                                                            grant_shared_shared and 11 more
-``grant_shared_own_sharer``           ``fau_home_cover``          ReadOwn from one of the sharers           grant_shared_own, perf_random_grants,
-                                                                                                            rand_4_agents and 7 more
-``grant_shared_own_outsider``         ``fau_home_cover``          ReadOwn from an agent that is not a       grant_shared_own_outsider,
-                                                                  sharer                                    grant_owned_shared_hit_drop,
-                                                                                                            grant_owned_shared_hit_keep and 15 more
-``grant_owned_own_hit``               ``fau_home_cover``          ReadOwn, another owner answers hit        grant_owned_own_hit,
-                                                                                                            clean_wb_after_forward, err_snp_agent
-                                                                                                            and 21 more
-``grant_owned_own_miss``              ``fau_home_cover``          ReadOwn, another owner answers miss       grant_owned_own_miss,
-                                                                                                            owner_rerequest_behind,
-                                                                                                            perf_random_grants and 11 more
-``grant_owned_shared_hit_keep``       ``fau_home_cover``          ReadShared, the owner answers hit and     grant_owned_shared_hit_keep,
-                                                                  keeps a copy                              perf_random_grants, rand_4_agents and 7
-                                                                                                            more
-``grant_owned_shared_hit_drop``       ``fau_home_cover``          ReadShared, the owner answers hit and     grant_owned_shared_hit_drop,
-                                                                  keeps none                                line_zero_after_reset,
-                                                                                                            perf_random_grants and 11 more
-``grant_owned_shared_miss``           ``fau_home_cover``          ReadShared, the owner answers miss        grant_owned_shared_miss,
-                                                                                                            perf_random_grants, rand_4_agents and 8
-                                                                                                            more
-``grant_owned_requester_own``         ``fau_home_cover``          ReadOwn from the recorded owner           grant_owned_requester_own,
-                                                                                                            owner_rerequest_before_wb, rand_4_agents
-                                                                                                            and 5 more
-``grant_owned_requester_shared``      ``fau_home_cover``          ReadShared from the recorded owner        grant_owned_requester_shared,
-                                                                                                            rand_4_agents, rand_few_lines and 2 more
-``evict_owned_hit``                   ``fau_home_cover``          eviction of an owned line answered hit    sf_evict_owned, evict_pool_empty,
-                                                                                                            perf_random_grants and 6 more
-``evict_owned_miss``                  ``fau_home_cover``          eviction of an owned line answered miss   evict_owned_crossing_wb, rand_one_set
-``evict_shared``                      ``fau_home_cover``          eviction of a shared line answered        sf_evict_shared, perf_random_grants,
-                                                                                                            rand_one_set
-``wb_crossing_evict_snoop``           ``fau_home_cover``          a write-back joins an eviction            evict_owned_crossing_wb, rand_one_set
-``wb_crossing_request_snoop``         ``fau_home_cover``          a write-back joins another agent's        reset_requester_owner_wb,
-                                                                  request                                   wb_then_reread, grant_owned_own_miss and
-                                                                                                            12 more
-``wb_overtakes_compack``              ``fau_home_cover``          a write-back is kept for its writer's     wb_overtakes_compack,
-                                                                  CompAck                                   reset_wb_before_compack,
-                                                                                                            perf_random_grants and 9 more
-``owner_rerequest_before_wb``         ``fau_home_cover``          a write-back joins its own writer's       owner_rerequest_before_wb,
-                                                                  request                                   grant_owned_requester_own,
-                                                                                                            grant_owned_requester_shared and 6 more
-``wb_pool_owner_clears``              ``fau_home_cover``          a write-back pool entry finds the writer  err_wb_owner, general_pool_full_wb,
-                                                                  as owner                                  owner_rerequest_before_wb and 53 more
-``wb_pool_not_owner``                 ``fau_home_cover``          a write-back pool entry finds another     err_wb_owner
-                                                                  holder
-``general_pool_full``                 ``fau_home_table_cover``    every general line table entry active     general_pool_full_wb,
-                                                                                                            perf_random_grants, rand_64_agents and 2
-                                                                                                            more
-``wb_pool_full``                      ``fau_home_table_cover``    a write-back waits with every write-back  wb_pool_full
-                                                                  pool entry active
-``evict_pool_full``                   ``fau_home_table_cover``    a victim waits with every eviction pool   evict_pool_empty
-                                                                  entry active
-``queue_handed_to_general``           ``fau_home_table_cover``    a reserved entry hands its queue to a     perf_random_grants, rand_4_agents,
-                                                                  general entry                             rand_64_agents and 8 more
-``request_buffer_full``               ``fau_home_ingress_cover``  a request waits with all 128 request      request_buffer_full
-                                                                  buffer entries in use
-``write_buffer_full``                 ``fau_home_ingress_cover``  a write-back's second beat waits at the   write_buffer_full
-                                                                  port for a write buffer line
-``set_every_way_busy``                ``fau_home_cover``          a lookup finds no way it may take in its  sf_set_all_busy, rand_one_set,
-                                                                  set                                       sf_waiters_other_sets
-``victim_line_active``                ``fau_home_cover``          a victim line is found active and its     perf_random_grants, rand_one_set
-                                                                  way given back
-``error_opcode``                      ``fau_home_regs_cover``     an OPCODE error is reported               err_opcode
-``error_not_ready``                   ``fau_home_regs_cover``     the same with NOT_READY                   err_not_ready
-``error_ack``                         ``fau_home_regs_cover``     the same with ACK                         err_ack, err_log_overflow,
-                                                                                                            err_log_same_cycle and 1 more
-``error_wb_owner``                    ``fau_home_regs_cover``     the same with WB_OWNER                    err_wb_owner
-``error_wb_beat``                     ``fau_home_regs_cover``     the same with WB_BEAT                     err_wb_beat
-``error_snp_id``                      ``fau_home_regs_cover``     the same with SNP_ID                      err_snp_id, err_log_same_cycle
-``error_snp_agent``                   ``fau_home_regs_cover``     the same with SNP_AGENT                   err_snp_agent
-``error_snp_beat``                    ``fau_home_regs_cover``     the same with SNP_BEAT                    err_snp_beat
-``error_log_overflow``                ``fau_home_regs_cover``     an error finds the log full               err_log_overflow, err_lost_saturates
-``reset_queued_request``              ``fau_home_cover``          a queued request of a reset agent starts  reset_queued_request,
-                                                                  and completes without a fill              reset_queued_rerequest,
-                                                                                                            reset_agent_mid_traffic
-``reset_requester_before_fill``       ``fau_home_cover``          the requester resets before its fill is   reset_requester_owner_wb,
-                                                                  sent                                      reset_agent_mid_traffic
-``reset_requester_fill_in_flight``    ``fau_home_cover``          the requester resets while its fill is    reset_requester_fill_pending,
-                                                                  sent                                      reset_agent_mid_traffic
-``reset_requester_before_compack``    ``fau_home_cover``          the requester resets between its fill     reset_wb_before_compack,
-                                                                  and its CompAck                           reset_agent_mid_traffic
-``reset_requester_wb_kept``           ``fau_home_cover``          the requester resets with a write-back    reset_wb_before_compack
-                                                                  kept for its CompAck
-``reset_owner_before_snoop``          ``fau_home_cover``          the recorded owner resets before its      not reached
-                                                                  snoop is sent
-``reset_owner_snoop_lost``            ``fau_home_cover``          a snooped agent resets before it          reset_owner_snoop_pending,
-                                                                  answered                                  reset_owner_at_lookup,
-                                                                                                            reset_agent_mid_traffic
-``reset_owner_before_wb``             ``fau_home_cover``          the owner resets after a miss, before     reset_owner_wb_pending
-                                                                  its write-back
-``reset_half_wb_dropped``             ``fau_home_ingress_cover``  beat 0 of a write-back is held in         reset_half_wb
-                                                                  ingress when its agent resets
-``reset_fill_withdrawn``              ``fau_home_data_cover``     a fill is dropped because its agent       reset_requester_fill_pending,
-                                                                  reset                                     reset_agent_mid_traffic
-``reset_sweep_started``               ``fau_home_sf_cover``       a sweep starts                            reset_agent_mid_traffic,
-                                                                                                            reset_first_cycle, reset_half_wb and 10
-                                                                                                            more
-``request_waits_for_sweep``           ``fau_home_ingress_cover``  a request waits for the sweep of its      reset_agent_mid_traffic,
-                                                                  agent                                     reset_first_cycle, reset_owner_at_lookup
-``request_as_agent_ready_rises``      ``fau_home_ingress_cover``  a request in the cycle its agent's ready  reset_agent_mid_traffic,
-                                                                  rises or the next                         reset_first_cycle
-``home_reset_mid_traffic``            ``fau_home_table_cover``    ``rst_n`` asserted with line table        reset_home_mid_traffic
-                                                                  entries active
-``request_as_home_ready_rises``       ``fau_home_ingress_cover``  a request accepted in the cycle           line_zero_after_reset, reset_first_cycle
-                                                                  ``home_ready`` rises
-====================================  ==========================  ========================================  ========================================
+====================================  ==============================  ========================================  ========================================
+Point                                 Module                          Reached when                              Reached by
+====================================  ==============================  ========================================  ========================================
+``grant_not_held_shared``             ``fau_home_cover``              ReadShared finds the line held by no      grant_not_held_shared, grant_shared_own,
+                                                                      agent                                     grant_shared_own_outsider and 32 more
+``grant_not_held_own``                ``fau_home_cover``              ReadOwn finds the line held by no agent   grant_not_held_own, grant_owned_own_hit,
+                                                                                                                grant_owned_own_miss and 52 more
+``grant_shared_shared``               ``fau_home_cover``              ReadShared finds sharers                  grant_shared_own,
+                                                                                                                grant_shared_own_outsider,
+                                                                                                                grant_shared_shared and 11 more
+``grant_shared_own_sharer``           ``fau_home_cover``              ReadOwn from one of the sharers           grant_shared_own, perf_random_grants,
+                                                                                                                rand_4_agents and 7 more
+``grant_shared_own_outsider``         ``fau_home_cover``              ReadOwn from an agent that is not a       grant_shared_own_outsider,
+                                                                      sharer                                    grant_owned_shared_hit_drop,
+                                                                                                                grant_owned_shared_hit_keep and 15 more
+``grant_owned_own_hit``               ``fau_home_cover``              ReadOwn, another owner answers hit        grant_owned_own_hit,
+                                                                                                                clean_wb_after_forward, err_snp_agent
+                                                                                                                and 21 more
+``grant_owned_own_miss``              ``fau_home_cover``              ReadOwn, another owner answers miss       grant_owned_own_miss,
+                                                                                                                owner_rerequest_behind,
+                                                                                                                perf_random_grants and 11 more
+``grant_owned_shared_hit_keep``       ``fau_home_cover``              ReadShared, the owner answers hit and     grant_owned_shared_hit_keep,
+                                                                      keeps a copy                              perf_random_grants, rand_4_agents and 7
+                                                                                                                more
+``grant_owned_shared_hit_drop``       ``fau_home_cover``              ReadShared, the owner answers hit and     grant_owned_shared_hit_drop,
+                                                                      keeps none                                line_zero_after_reset,
+                                                                                                                perf_random_grants and 11 more
+``grant_owned_shared_miss``           ``fau_home_cover``              ReadShared, the owner answers miss        grant_owned_shared_miss,
+                                                                                                                perf_random_grants, rand_4_agents and 8
+                                                                                                                more
+``grant_owned_requester_own``         ``fau_home_cover``              ReadOwn from the recorded owner           grant_owned_requester_own,
+                                                                                                                owner_rerequest_before_wb, rand_4_agents
+                                                                                                                and 5 more
+``grant_owned_requester_shared``      ``fau_home_cover``              ReadShared from the recorded owner        grant_owned_requester_shared,
+                                                                                                                rand_4_agents, rand_few_lines and 2 more
+``evict_owned_hit``                   ``fau_home_cover``              eviction of an owned line answered hit    sf_evict_owned, evict_pool_empty,
+                                                                                                                perf_random_grants and 6 more
+``evict_owned_miss``                  ``fau_home_cover``              eviction of an owned line answered miss   evict_owned_crossing_wb, rand_one_set
+``evict_shared``                      ``fau_home_cover``              eviction of a shared line answered        sf_evict_shared, perf_random_grants,
+                                                                                                                rand_one_set
+``wb_crossing_evict_snoop``           ``fau_home_cover``              a write-back joins an eviction            evict_owned_crossing_wb, rand_one_set
+``wb_crossing_request_snoop``         ``fau_home_cover``              a write-back joins another agent's        reset_requester_owner_wb,
+                                                                      request                                   wb_then_reread, grant_owned_own_miss and
+                                                                                                                12 more
+``wb_overtakes_compack``              ``fau_home_cover``              a write-back is kept for its writer's     wb_overtakes_compack,
+                                                                      CompAck                                   reset_wb_before_compack,
+                                                                                                                perf_random_grants and 9 more
+``owner_rerequest_before_wb``         ``fau_home_cover``              a write-back joins its own writer's       owner_rerequest_before_wb,
+                                                                      request                                   grant_owned_requester_own,
+                                                                                                                grant_owned_requester_shared and 6 more
+``wb_pool_owner_clears``              ``fau_home_cover``              a write-back pool entry finds the writer  err_wb_owner, general_pool_full_wb,
+                                                                      as owner                                  owner_rerequest_before_wb and 53 more
+``wb_pool_not_owner``                 ``fau_home_cover``              a write-back pool entry finds another     err_wb_owner
+                                                                      holder
+``general_pool_full``                 ``fau_home_table_cover``        every general line table entry active     general_pool_full_wb,
+                                                                                                                perf_random_grants, rand_64_agents and 2
+                                                                                                                more
+``wb_pool_full``                      ``fau_home_table_cover``        a write-back waits with every write-back  wb_pool_full
+                                                                      pool entry active
+``evict_pool_full``                   ``fau_home_table_cover``        a victim waits with every eviction pool   evict_pool_empty
+                                                                      entry active
+``queue_handed_to_general``           ``fau_home_table_cover``        a reserved entry hands its queue to a     perf_random_grants, rand_4_agents,
+                                                                      general entry                             rand_64_agents and 8 more
+``request_buffer_full``               ``fau_home_ingress_cover``      a request waits with all 128 request      request_buffer_full
+                                                                      buffer entries in use
+``write_buffer_full``                 ``fau_home_ingress_cover``      a write-back's second beat waits at the   write_buffer_full
+                                                                      port for a write buffer line
+``set_every_way_busy``                ``fau_home_cover``              a lookup finds no way it may take in its  sf_set_all_busy, rand_one_set,
+                                                                      set                                       sf_waiters_other_sets
+``victim_line_active``                ``fau_home_cover``              a victim line is found active and its     perf_random_grants, rand_one_set
+                                                                      way given back
+``error_opcode``                      ``fau_home_regs_cover``         an OPCODE error is reported               err_opcode
+``error_not_ready``                   ``fau_home_regs_cover``         the same with NOT_READY                   err_not_ready
+``error_ack``                         ``fau_home_regs_cover``         the same with ACK                         err_ack, err_log_overflow,
+                                                                                                                err_log_same_cycle and 1 more
+``error_wb_owner``                    ``fau_home_regs_cover``         the same with WB_OWNER                    err_wb_owner
+``error_wb_beat``                     ``fau_home_regs_cover``         the same with WB_BEAT                     err_wb_beat
+``error_snp_id``                      ``fau_home_regs_cover``         the same with SNP_ID                      err_snp_id, err_log_same_cycle
+``error_snp_agent``                   ``fau_home_regs_cover``         the same with SNP_AGENT                   err_snp_agent
+``error_snp_beat``                    ``fau_home_regs_cover``         the same with SNP_BEAT                    err_snp_beat
+``error_log_overflow``                ``fau_home_regs_cover``         an error finds the log full               err_log_overflow, err_lost_saturates
+``reset_queued_request``              ``fau_home_cover``              a queued request of a reset agent starts  reset_queued_request,
+                                                                      and completes without a fill              reset_queued_rerequest,
+                                                                                                                reset_agent_mid_traffic
+``reset_requester_before_fill``       ``fau_home_cover``              the requester resets before its fill is   reset_requester_owner_wb,
+                                                                      sent                                      reset_agent_mid_traffic
+``reset_requester_fill_in_flight``    ``fau_home_cover``              the requester resets while its fill is    reset_requester_fill_pending,
+                                                                      sent                                      reset_agent_mid_traffic
+``reset_requester_before_compack``    ``fau_home_cover``              the requester resets between its fill     reset_wb_before_compack,
+                                                                      and its CompAck                           reset_agent_mid_traffic
+``reset_requester_wb_kept``           ``fau_home_cover``              the requester resets with a write-back    reset_wb_before_compack
+                                                                      kept for its CompAck
+``reset_owner_before_snoop``          ``fau_home_cover``              the recorded owner resets before its      not reached
+                                                                      snoop is sent
+``reset_owner_snoop_lost``            ``fau_home_cover``              a snooped agent resets before it          reset_owner_snoop_pending,
+                                                                      answered                                  reset_owner_at_lookup,
+                                                                                                                reset_agent_mid_traffic
+``reset_owner_before_wb``             ``fau_home_cover``              the owner resets after a miss, before     reset_owner_wb_pending
+                                                                      its write-back
+``reset_half_wb_dropped``             ``fau_home_ingress_cover``      beat 0 of a write-back is held in         reset_half_wb
+                                                                      ingress when its agent resets
+``reset_fill_withdrawn``              ``fau_home_data_cover``         a fill is dropped because its agent       reset_requester_fill_pending,
+                                                                      reset                                     reset_agent_mid_traffic
+``reset_sweep_started``               ``fau_home_sf_cover``           a sweep starts                            reset_agent_mid_traffic,
+                                                                                                                reset_first_cycle, reset_half_wb and 10
+                                                                                                                more
+``request_waits_for_sweep``           ``fau_home_ingress_cover``      a request waits for the sweep of its      reset_agent_mid_traffic,
+                                                                      agent                                     reset_first_cycle, reset_owner_at_lookup
+``request_as_agent_ready_rises``      ``fau_home_ingress_cover``      a request in the cycle its agent's ready  reset_agent_mid_traffic,
+                                                                      rises or the next                         reset_first_cycle
+``request_queue_at_reset``            ``fau_home_skid_cover``         a request waits in ingress's request      reset_request_in_skid,
+                                                                      skid queue when its agent's ready falls   reset_requester_at_accept
+``ack_queue_at_reset``                ``fau_home_skid_cover``         the same for a CompAck in the CompAck     reset_ack_queued and
+                                                                      queue                                     reset_ack_leaving_queue, both in
+                                                                                                                ``home_known.list``
+``wb_queue_at_reset``                 ``fau_home_ingress_wb_cover``   a whole write-back waits in ingress when  reset_wb_after_ack,
+                                                                      its agent's ready falls                   reset_overlap_other_wb
+``header_queue_at_reset``             ``fau_home_data_cover``         the oldest write-back header of the       reset_wb_after_ack, reset_wb_queued,
+                                                                      data path's header queue is the agent's   reset_overlap_other_wb
+                                                                      when its ready falls
+``request_stage_at_reset``            ``fau_home_table_stage_cover``  a request is in the line table's request  reset_requester_at_accept
+                                                                      stage when the table sees its agent's
+                                                                      ready fall
+``ack_stage_at_reset``                ``fau_home_table_stage_cover``  the same for a CompAck in the CompAck     not reached
+                                                                      stage
+``header_stage_at_reset``             ``fau_home_table_stage_cover``  the same for a write-back header in the   reset_wb_after_ack, reset_wb_queued,
+                                                                      header stage                              reset_overlap_other_wb
+``home_reset_mid_traffic``            ``fau_home_table_cover``        ``rst_n`` asserted with line table        reset_home_mid_traffic
+                                                                      entries active
+``request_as_home_ready_rises``       ``fau_home_ingress_cover``      a request accepted in the cycle           line_zero_after_reset, reset_first_cycle
+                                                                      ``home_ready`` rises
+====================================  ==============================  ========================================  ========================================
+
+The points of messages that wait when their agent's ready falls
+(``fau_home_skid_cover``, ``fau_home_ingress_wb_cover``,
+``fau_home_table_stage_cover`` and ``header_queue_at_reset``) are followed
+from the ports of the units, by small models of what each queue or stage
+holds, so that they need no signal inside a unit. They were added after the
+run of the figures above. The tests named for them are those that reached
+them in runs of the coverage build of ``fau_home_tb`` with the reset tests
+only. ``ack_queue_at_reset`` is reached only by tests of
+``home_known.list``, which ``make coverage`` does not run, and
+``ack_stage_at_reset`` by no test. Both are listed in
+``dv/home_cover_exclude.txt`` with the mark ``known:``.
 
 ``reset_owner_before_snoop`` is not reached by any test. The owner's ready
 must fall between the transaction's decision and the grant of its snoop job,

@@ -206,14 +206,30 @@ module fau_home_ingress_cover
 
 endmodule
 
-module fau_home_data_cover (
-    input logic clk,
-    input logic rst_n,
-    input logic fill_withdrawn
+module fau_home_data_cover
+  import fau_home_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    fill_withdrawn,
+    input logic                    hdr_valid,
+    input logic [HOME_AGENT_W-1:0] hdr_agent,
+    input logic [ HOME_AGENTS-1:0] agent_ready
 );
+
+  logic [HOME_AGENTS-1:0] agent_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) agent_ready_q <= '0;
+    else agent_ready_q <= agent_ready;
+  end
 
   reset_fill_withdrawn :
   cover property (@(posedge clk) disable iff (!rst_n) fill_withdrawn);
+  // the oldest header of the queue to the line table
+  header_queue_at_reset :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hdr_valid && agent_ready_q[hdr_agent] && !agent_ready[hdr_agent]);
 
 endmodule
 
@@ -337,7 +353,10 @@ bind fau_home_ingress fau_home_ingress_cover u_fau_home_ingress_cover (
 bind fau_home_data fau_home_data_cover u_fau_home_data_cover (
     .clk           (clk),
     .rst_n         (rst_n),
-    .fill_withdrawn(data_table_fill_done_valid && data_table_fill_done.dropped)
+    .fill_withdrawn(data_table_fill_done_valid && data_table_fill_done.dropped),
+    .hdr_valid     (data_table_wb_valid),
+    .hdr_agent     (data_table_wb.agent),
+    .agent_ready   (agent_home_ready)
 );
 
 bind fau_home_sf fau_home_sf_cover u_fau_home_sf_cover (
@@ -356,4 +375,213 @@ bind fau_home_regs fau_home_regs_cover u_fau_home_regs_cover (
     .snoop_valid  (snoop_regs_err_valid),
     .snoop_code   (snoop_regs_err.code),
     .entry_lost   (log_lost_now != '0)
+);
+
+// messages of an agent that wait between the agent ports and the line table when the agent's
+// ready falls, followed from the ports of the units only
+module fau_home_skid_cover
+  import fau_home_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    ack,
+    input logic                    take,
+    input logic [HOME_AGENT_W-1:0] take_agent,
+    input logic                    waiting,
+    input logic                    done,
+    input logic [ HOME_AGENTS-1:0] agent_fell
+);
+
+  // the two transfers taken and not yet done, oldest first
+  logic [1:0]                   held_q;
+  logic [1:0][HOME_AGENT_W-1:0] agent_q;
+  logic [2:0]                   held_next;
+  logic [2:0][HOME_AGENT_W-1:0] agent_next;
+  logic                         fell_waiting;
+
+  always_comb begin
+    held_next  = {1'b0, waiting ? held_q : 2'b00};
+    agent_next = {{HOME_AGENT_W{1'b0}}, agent_q};
+    if (take) begin
+      if (!held_next[0]) begin
+        held_next[0]  = 1'b1;
+        agent_next[0] = take_agent;
+      end else if (!held_next[1]) begin
+        held_next[1]  = 1'b1;
+        agent_next[1] = take_agent;
+      end else begin
+        held_next[2]  = 1'b1;
+        agent_next[2] = take_agent;
+      end
+    end
+    if (done) begin
+      held_next  = {1'b0, held_next[2:1]};
+      agent_next = {{HOME_AGENT_W{1'b0}}, agent_next[2:1]};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q  <= '0;
+      agent_q <= '0;
+    end else begin
+      held_q  <= held_next[1:0];
+      agent_q <= agent_next[1:0];
+    end
+  end
+
+  assign fell_waiting = waiting && ((held_q[0] && agent_fell[agent_q[0]]) ||
+                                    (held_q[1] && agent_fell[agent_q[1]]));
+
+  request_queue_at_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) !ack && fell_waiting);
+  ack_queue_at_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) ack && fell_waiting);
+
+endmodule
+
+module fau_home_ingress_wb_cover
+  import fau_home_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   port_take,
+    input home_wb_t               port_wb,
+    input logic [HOME_AGENTS-1:0] agent_ready,
+    input logic                   data_take,
+    input home_wb_t               data_wb
+);
+
+  // whole write-backs per agent taken at the port and not yet passed to the data path
+  logic                   open_q;
+  logic [HOME_AGENT_W-1:0] open_agent_q;
+  logic [HOME_AGENTS-1:0][1:0] whole_q;
+  logic [HOME_AGENTS-1:0] agent_ready_q;
+  logic                   fell_whole;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q        <= 1'b0;
+      open_agent_q  <= '0;
+      whole_q       <= '0;
+      agent_ready_q <= '0;
+    end else begin
+      agent_ready_q <= agent_ready;
+      if (port_take && agent_ready[port_wb.agent] && !port_wb.beat && !open_q) begin
+        open_q       <= 1'b1;
+        open_agent_q <= port_wb.agent;
+      end else if (port_take && port_wb.beat && open_q && port_wb.agent == open_agent_q) begin
+        open_q <= 1'b0;
+      end else if (open_q && !agent_ready[open_agent_q]) begin
+        open_q <= 1'b0;
+      end
+      for (int a = 0; a < HOME_AGENTS; a++) begin
+        if (port_take && port_wb.beat && open_q && int'(port_wb.agent) == a
+            && port_wb.agent == open_agent_q && agent_ready[a])
+          whole_q[a] <= whole_q[a] + 2'd1 - 2'(data_take && data_wb.beat && int'(data_wb.agent) == a);
+        else if (data_take && data_wb.beat && int'(data_wb.agent) == a && whole_q[a] != '0)
+          whole_q[a] <= whole_q[a] - 2'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    fell_whole = 1'b0;
+    for (int a = 0; a < HOME_AGENTS; a++)
+      if (whole_q[a] != '0 && agent_ready_q[a] && !agent_ready[a]) fell_whole = 1'b1;
+  end
+
+  wb_queue_at_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) fell_whole);
+
+endmodule
+
+module fau_home_table_stage_cover
+  import fau_home_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   req_take,
+    input logic [HOME_AGENT_W-1:0] req_agent,
+    input logic                   ack_take,
+    input logic [HOME_AGENT_W-1:0] ack_agent,
+    input logic                   hdr_take,
+    input logic [HOME_AGENT_W-1:0] hdr_agent,
+    input logic                   hdr_ready,
+    input logic [HOME_AGENTS-1:0] agent_ready
+);
+
+  // the agent's ready as the table sees it, high when the message was taken and low now
+  logic                    req_q;
+  logic [HOME_AGENT_W-1:0] req_agent_q;
+  logic                    ack_q;
+  logic [HOME_AGENT_W-1:0] ack_agent_q;
+  logic                    hdr_q;
+  logic [HOME_AGENT_W-1:0] hdr_agent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q       <= 1'b0;
+      req_agent_q <= '0;
+      ack_q       <= 1'b0;
+      ack_agent_q <= '0;
+      hdr_q       <= 1'b0;
+      hdr_agent_q <= '0;
+    end else begin
+      req_q       <= req_take && agent_ready[req_agent];
+      req_agent_q <= req_agent;
+      ack_q       <= ack_take && agent_ready[ack_agent];
+      ack_agent_q <= ack_agent;
+      if (hdr_take) begin
+        hdr_q       <= agent_ready[hdr_agent];
+        hdr_agent_q <= hdr_agent;
+      end else if (hdr_ready || !agent_ready[hdr_agent_q]) begin
+        hdr_q <= 1'b0;
+      end
+    end
+  end
+
+  request_stage_at_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) req_q && !agent_ready[req_agent_q]);
+  ack_stage_at_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_q && !agent_ready[ack_agent_q]);
+  header_stage_at_reset :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hdr_q && !hdr_ready && !agent_ready[hdr_agent_q]);
+
+endmodule
+
+// the CompAck queue is the narrower of the two
+bind fau_home_ingress_skid fau_home_skid_cover u_fau_home_skid_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ack       (WIDTH <= $bits(home_ack_t)),
+    .take      (in_take),
+    .take_agent(in_agent),
+    .waiting   (out_waiting),
+    .done      (out_done),
+    .agent_fell(agent_fell)
+);
+
+bind fau_home_ingress fau_home_ingress_wb_cover u_fau_home_ingress_wb_cover (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .port_take  (agent_home_wb_valid && home_agent_wb_ready),
+    .port_wb    (agent_home_wb),
+    .agent_ready(agent_home_ready),
+    .data_take  (ingress_data_wb_valid && data_ingress_wb_ready),
+    .data_wb    (ingress_data_wb)
+);
+
+bind fau_home_table fau_home_table_stage_cover u_fau_home_table_stage_cover (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req_take   (ingress_table_req_valid && table_ingress_req_ready),
+    .req_agent  (ingress_table_req.req.agent),
+    .ack_take   (ingress_table_ack_valid && table_ingress_ack_ready),
+    .ack_agent  (ingress_table_ack.agent),
+    .hdr_take   (data_table_wb_valid && table_data_wb_ready),
+    .hdr_agent  (data_table_wb.agent),
+    .hdr_ready  (table_data_wb_ready),
+    .agent_ready(ingress_agent_ready)
 );

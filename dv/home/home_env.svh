@@ -479,9 +479,10 @@ class home_env;
                                    n, HOME_READY_DELAY));
   endtask
 
-  // an agent's ready falls, it forgets everything, and rises again
-  task reset_agent(int a, int length = 20);
-    @(sampled);
+  // an agent's ready falls, it forgets everything, and rises again. With now set the ready
+  // falls in the next cycle rather than the one after
+  task reset_agent(int a, int length = 20, bit now = 0);
+    if (!now) @(sampled);
     home_report::info($sformatf("agent %0d reset for %0d cycles", a, length));
     agent_ready[a] = 0;
     agents[a].in_reset = 1;

@@ -111,8 +111,14 @@ class home_tests;
       "reset_owner_wb_pending":       reset_owner_wb_pending();
       "reset_owner_at_lookup":        reset_owner_at_lookup();
       "err_lost_saturates":           err_lost_saturates();
-      "reset_overlap_other_wb":       reset_overlap_other_wb();
+      "reset_overlap_other_wb":       reset_wb_after_ack(1);
+      "reset_wb_after_ack":           reset_wb_after_ack(0);
       "reset_ack_queued":             reset_ack_queued();
+      "reset_request_in_skid":        reset_request_in_skid();
+      "reset_requester_at_accept":    reset_requester_at_accept();
+      "reset_ack_at_accept":          reset_ack_at_accept();
+      "reset_ack_leaving_queue":      reset_ack_leaving_queue();
+      "reset_wb_queued":              reset_wb_queued();
       default: home_report::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1637,28 +1643,31 @@ class home_tests;
     env.drain();
   endtask
 
-  // the CompAck and the write-back of a requester go in the same cycle, after a write-back of
-  // the line from an agent that never held it, and both agents are reset just after; the
-  // requester's write-back was taken whole and must reach memory
-  task reset_overlap_other_wb();
+  // the CompAck and the write-back of a requester go in the same cycle, with stray set after a
+  // write-back of the line from an agent that never held it, and both agents are reset just
+  // after; the requester's write-back was taken whole and must reach memory
+  task reset_wb_after_ack(bit stray);
+    line_t first = BASE + (stray ? 42'h8200 : 42'h8280);
     for (int delay = 0; delay < 8; delay++) begin
-      line_t line = BASE + 42'h8200 + line_t'(delay);
+      line_t line = first + line_t'(delay);
       home_request r;
       longint wbs;
-      line_data_t stray;
-      for (int w = 0; w < 16; w++) stray[32*w+:32] = $urandom();
+      line_data_t junk;
+      for (int w = 0; w < 16; w++) junk[32*w+:32] = $urandom();
       env.agents[1].hold_acks = 1;
       r = env.agents[1].request(line, HOME_OP_READ_OWN);
       env.wait_filled(r);
       env.agents[1].write(line);
       void'(env.agents[1].evict(line, 1));
       env.cycles(10);
-      env.raw_wb(2, line, 0, 1, stray[255:0]);
-      env.raw_wb(2, line, 1, 1, stray[511:256]);
-      while (env.raw_q[2].size() > 0 || env.raw_cur[2] != null) env.cycles(1);
-      fork
-        env.reset_agent(2, 30);
-      join_none
+      if (stray) begin
+        env.raw_wb(2, line, 0, 1, junk[255:0]);
+        env.raw_wb(2, line, 1, 1, junk[511:256]);
+        while (env.raw_q[2].size() > 0 || env.raw_cur[2] != null) env.cycles(1);
+        fork
+          env.reset_agent(2, 30);
+        join_none
+      end
       wbs = env.wbs;
       env.agents[1].release_all();
       for (int n = 0; n < 200 && env.wbs == wbs; n++) env.cycles(1);
@@ -1667,7 +1676,7 @@ class home_tests;
       settle(100);
       expect_memory(line, $sformatf("after the reset requester's write-back, delay %0d", delay));
     end
-    share(3, BASE + 42'h8200);
+    share(3, first);
     env.drain(0);
   endtask
 
@@ -1707,5 +1716,169 @@ class home_tests;
     expect_memory(line, "after a CompAck taken before its agent's reset");
     share(3, line);
     env.drain(0);
+  endtask
+
+  // a request taken while its agent's sweep runs waits ahead of the request buffer, with a
+  // request of a live agent behind it, and its agent is reset again
+  task reset_request_in_skid();
+    line_t line = BASE + 42'h8500;
+    home_request stale;
+    home_request live;
+    home_request fresh;
+    own(1, line);
+    env.reset_agent(5, 20);
+    stale = env.agents[5].request(line, HOME_OP_READ_OWN);
+    for (int n = 0; n < 100 && !stale.accepted; n++) env.cycles(1);
+    live = env.agents[6].request(BASE + 42'h8501, HOME_OP_READ_OWN);
+    for (int n = 0; n < 100 && !live.accepted; n++) env.cycles(1);
+    if (!stale.accepted || !live.accepted)
+      home_report::error("the requests were not taken while the sweep ran");
+    env.cycles(10);
+    if (live.filled) home_report::info("the live agent's request did not wait for the sweep");
+    env.reset_agent(5, 20);
+    env.wait_filled(live, 1000);
+    env.agents[6].write(BASE + 42'h8501);
+    settle(100);
+    if (stale.filled) home_report::error("the request of a reset agent was filled");
+    fresh = env.agents[5].request(line, HOME_OP_READ_OWN);
+    env.wait_filled(fresh, 1000);
+    env.agents[5].write(line);
+    expect_state(1, line, AGENT_INVALID);
+    env.drain();
+  endtask
+
+  // a request taken as its agent's ready rises waits for the sweep and then goes to the line
+  // table. A first run measures when it leaves for the table, from its memory read, and the
+  // agent is then reset at each offset around that cycle, so that its ready falls while the
+  // request is in the line table's request stage
+  task reset_requester_at_accept();
+    line_t probe = BASE + 42'h8600;
+    longint rise;
+    longint leave;
+    home_request r;
+    env.reset_agent(2, 20);
+    rise = home_report::cycle;
+    r = env.agents[2].request(probe, HOME_OP_READ_OWN);
+    env.wait_filled(r);
+    // the memory read goes out seven cycles after the request reaches the table
+    leave = env.read_issued[probe] - 7 - rise;
+    home_report::info($sformatf("the request left for the line table %0d cycles after the ready rose",
+                                leave));
+    settle(200);
+    for (int offset = -3; offset <= 3; offset++) begin
+      line_t line = probe + line_t'(offset + 4);
+      home_request next;
+      env.reset_agent(2, 20);
+      rise = home_report::cycle;
+      r = env.agents[2].request(line, HOME_OP_READ_OWN);
+      while (home_report::cycle < rise + leave + longint'(offset) - 1) env.cycles(1);
+      env.reset_agent(2, 10, 1);
+      settle(200);
+      if (r.filled) home_report::error($sformatf("%s filled after its agent's reset", r.describe()));
+      next = env.agents[3].request(line, HOME_OP_READ_SHARED);
+      env.wait_filled(next);
+      settle(200);
+    end
+    env.drain();
+  endtask
+
+  // the requester's write-back overtakes its CompAck, and the requester is reset at each delay
+  // after the CompAck is taken, from the cycle after; the CompAck was taken, so the write-back
+  // is applied
+  task reset_ack_at_accept();
+    for (int delay = 0; delay < 6; delay++) begin
+      line_t line = BASE + 42'h8700 + line_t'(delay);
+      home_request r;
+      longint wbs;
+      longint acks;
+      env.agents[1].hold_acks = 1;
+      r = env.agents[1].request(line, HOME_OP_READ_OWN);
+      env.wait_filled(r);
+      env.agents[1].write(line);
+      wbs = env.wbs;
+      void'(env.agents[1].evict(line));
+      for (int n = 0; n < 200 && env.wbs == wbs; n++) env.cycles(1);
+      env.cycles(20);
+      acks = env.acks;
+      env.agents[1].release_all();
+      env.agents[1].hold_acks = 0;
+      for (int n = 0; n < 200 && env.acks == acks; n++) env.cycles(1);
+      env.cycles(delay);
+      env.reset_agent(1, 10, 1);
+      settle(100);
+      expect_memory(line, $sformatf("after a CompAck taken %0d cycles before its agent's reset",
+                                    delay));
+      share(3, line);
+    end
+    env.drain();
+  endtask
+
+  // as reset_ack_queued, with the requester reset at each offset after the last reserved
+  // opcode is taken, so that its ready falls while the CompAck waits in the CompAck queue,
+  // leaves it or is in the line table's CompAck stage
+  task reset_ack_leaving_queue();
+    int blocker = 50;
+    for (int offset = 0; offset < 8; offset++) begin
+      line_t line = BASE + 42'h8380 + line_t'(offset);
+      home_request r;
+      longint wbs;
+      longint acks;
+      env.agents[1].hold_acks = 1;
+      r = env.agents[1].request(line, HOME_OP_READ_OWN);
+      env.wait_filled(r);
+      env.agents[1].write(line);
+      wbs = env.wbs;
+      void'(env.agents[1].evict(line));
+      for (int n = 0; n < 200 && env.wbs == wbs; n++) env.cycles(1);
+      env.cycles(20);
+      fork
+        env.reset_agent(blocker, 100);
+      join_none
+      env.cycles(2);
+      for (int i = 0; i < 30; i++) env.raw_request(2, i % 64, 2, BASE + 42'h8400 + line_t'(i));
+      env.cycles(3);
+      env.raw_ack(blocker, line);
+      while (env.raw_q[1].size() > 0 || env.raw_cur[1] != null) env.cycles(1);
+      acks = env.acks;
+      env.agents[1].release_all();
+      env.agents[1].hold_acks = 0;
+      for (int n = 0; n < 200 && env.acks == acks; n++) env.cycles(1);
+      if (env.acks == acks) home_report::error("the CompAck was not taken");
+      while (env.raw_q[0].size() > 0 || env.raw_cur[0] != null) env.cycles(1);
+      env.cycles(offset);
+      env.reset_agent(1, 20, 1);
+      settle(200);
+      expect_memory(line, $sformatf("after a CompAck taken before its agent's reset, offset %0d",
+                                    offset));
+      share(3, line);
+    end
+    env.drain(0);
+  endtask
+
+  // whole write-backs of owners wait behind a full write-back pool, in the line table's header
+  // stage, the data path's header queue and ingress, when their agents are reset
+  task reset_wb_queued();
+    int count = HOME_WRITES + HOME_LTE_WB + 4;
+    longint wbs;
+    for (int i = 0; i < count; i++) own(i, BASE + 42'h8800 + line_t'(i));
+    env.mem.set_latency(env.mem.read_latency(), 400);
+    wbs = env.wbs;
+    for (int i = 0; i < count; i++) void'(env.agents[i].evict(BASE + 42'h8800 + line_t'(i)));
+    for (int n = 0; n < 300 && env.wbs - wbs < longint'(HOME_WRITES + HOME_LTE_WB + 2); n++)
+      env.cycles(1);
+    env.cycles(20);
+    home_report::info($sformatf("%0d of %0d write-backs taken when their agents are reset",
+                                env.wbs - wbs, count));
+    for (int i = 0; i < count; i++) begin
+      automatic int a = i;
+      fork
+        env.reset_agent(a, 30, 1);
+      join_none
+    end
+    env.cycles(40);
+    env.mem.set_latency(env.mem.read_latency(), 40);
+    settle(200);
+    for (int i = 0; i < count; i++) share(48 + i % 8, BASE + 42'h8800 + line_t'(i));
+    env.drain();
   endtask
 endclass

@@ -346,7 +346,7 @@ the agents' states, every fill checked, every request answered once).
 | Snoop engine: fan-out to every holder, one snoop per cycle, per-agent fabric readies, response checks and hit data capture | `readown_many_sharers`, `grant_owned_shared_hit_keep`, `snoop_full_queues`, `rand_64_agents` |
 | Data path: two-beat fills and write-backs, 16-line write buffer, fill buffer per line table entry, copy of hit data for memory | `write_buffer_full`, `clean_wb_after_forward`, `rand_mem_backpressure` |
 | Memory interface: 32 tracked writes, reads after every tracked write of their line, out-of-order read data | `wb_then_reread`, `perf_random_grants`, `rand_mem_backpressure` |
-| Agent reset: queued requests completed without a fill, the reset requester's transaction completed, snoops counted as answered, fills withdrawn, the sweep | `reset_agent_mid_traffic`, `reset_queued_request`, `reset_queued_rerequest`, `reset_queued_victim`, `reset_requester_owner_wb`, `reset_owner_snoop_pending`, `reset_owner_wb_pending`, `reset_owner_at_lookup`, `reset_requester_fill_pending`, `reset_wb_before_compack`, `reset_after_wb`, `reset_half_wb`, `reset_first_cycle`, `plug_fau_reset` |
+| Agent reset: queued requests completed without a fill, the reset requester's transaction completed, snoops counted as answered, fills withdrawn, the sweep | `reset_agent_mid_traffic`, `reset_queued_request`, `reset_queued_rerequest`, `reset_queued_victim`, `reset_requester_owner_wb`, `reset_owner_snoop_pending`, `reset_owner_wb_pending`, `reset_owner_at_lookup`, `reset_requester_fill_pending`, `reset_wb_before_compack`, `reset_after_wb`, `reset_half_wb`, `reset_first_cycle`, `reset_request_in_skid`, `reset_requester_at_accept`, `reset_ack_at_accept`, `reset_wb_after_ack`, `reset_wb_queued`, `plug_fau_reset` |
 | Home reset with every agent, `home_ready` 136 cycles after the release | `reset_home_mid_traffic`, `reset_first_cycle`, `line_zero_after_reset` |
 | Protocol errors logged (eight entries, lost count, interrupt), the message dropped | `err_opcode`, `err_not_ready`, `err_ack`, `err_wb_owner`, `err_wb_beat`, `err_snp_id`, `err_snp_agent`, `err_snp_beat`, `err_log_overflow`, `err_log_same_cycle`, `err_lost_saturates` |
 | APB4 register file with counters, described for software in `sw/fau_home_regs.h` | `regs_reset_values`, `regs_access`, `regs_counters` |
@@ -427,7 +427,11 @@ Macros count as cells.
   overlapping times). In `reset_ack_queued` a CompAck waits in ingress's
   CompAck queue when its agent's ready falls and is dropped there, so a
   write-back of that requester kept for the CompAck is dropped too, although
-  the home took the CompAck.
+  the home took the CompAck. `reset_ack_leaving_queue` fails the same way
+  when the ready falls in the first two cycles of its sweep across the
+  CompAck's leaving the queue. These three tests and the reset tests added
+  beside them in `dv/tests/cases/home.list` came after the figures of
+  `make test` and `make coverage` above, and were run one by one.
 - The cover point `reset_owner_before_snoop` is not reached by any test
   (`dv/home_cover_exclude.txt`, marked `known:`). `make coverage` reports it
   and does not fail on it.
