@@ -1049,7 +1049,7 @@ Point                                 Module                          Reached wh
                                                                       and its CompAck                           reset_agent_mid_traffic
 ``reset_requester_wb_kept``           ``fau_home_cover``              the requester resets with a write-back    reset_wb_before_compack
                                                                       kept for its CompAck
-``reset_owner_before_snoop``          ``fau_home_cover``              the recorded owner resets before its      not reached
+``reset_owner_before_snoop``          ``fau_home_cover``              the recorded owner resets before its      reset_owner_before_snoop
                                                                       snoop is sent
 ``reset_owner_snoop_lost``            ``fau_home_cover``              a snooped agent resets before it          reset_owner_snoop_pending,
                                                                       answered                                  reset_owner_at_lookup,
@@ -1102,15 +1102,16 @@ only. ``ack_queue_at_reset`` is reached only by tests of
 ``ack_stage_at_reset`` by no test. Both are listed in
 ``dv/home_cover_exclude.txt`` with the mark ``known:``.
 
-``reset_owner_before_snoop`` is not reached by any test. The owner's ready
-must fall between the transaction's decision and the grant of its snoop job,
-which happen in the same cycle unless another entry wants the snoop engine in
-that cycle too. ``reset_owner_at_lookup`` resets the owner at twelve delays
-after a request and does not hit it. The point is listed in
-``dv/home_cover_exclude.txt`` with the mark ``known:``, which
-``dv/coverage.sh`` reports as a missed point and a known issue without failing
-the target, and which fails the target once a test hits the point, so that the
-entry is removed.
+``reset_owner_before_snoop`` needs the owner's ready to fall between the
+transaction's decision and the grant of its snoop job, which happen in the
+same cycle unless another entry wants the snoop engine in that cycle too.
+``reset_owner_at_lookup`` resets the owner at twelve delays after a request
+and does not hit it. The test ``reset_owner_before_snoop`` makes two entries
+want a snoop job of one owner together: a request for a line that the owner
+holds and a request that evicts the owner's line from a full set, taken zero
+to four cycles apart, with the owner reset at each of twelve delays. It
+reached the point three times with seed 1 on the coverage build, and the
+point is no longer excluded.
 
 Run times were measured on a machine shared with other work. A run of
 ``make coverage`` whose only out-of-date build was the home node's top-level

@@ -119,6 +119,7 @@ class home_tests;
       "reset_ack_at_accept":          reset_ack_at_accept();
       "reset_ack_leaving_queue":      reset_ack_leaving_queue();
       "reset_wb_queued":              reset_wb_queued();
+      "reset_owner_before_snoop":     reset_owner_before_snoop();
       default: home_report::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1879,6 +1880,35 @@ class home_tests;
     env.mem.set_latency(env.mem.read_latency(), 40);
     settle(200);
     for (int i = 0; i < count; i++) share(48 + i % 8, BASE + 42'h8800 + line_t'(i));
+    env.drain();
+  endtask
+
+  // two requests that each need a snoop of one owner, one for a line it owns and one that
+  // evicts its line from a full set, and the owner is reset at each delay after the first is
+  // taken, so that the reset can land between a decision and the grant of its snoop job
+  task reset_owner_before_snoop();
+    int owner = 1;
+    int requester = 2;
+    for (int gap = 0; gap < 5; gap++) begin
+      for (int delay = 2; delay < 14; delay++) begin
+        int k = gap * 12 + delay - 2;
+        int set = 1 + k;
+        line_t other = set_line(300 + k, 0);
+        home_request evicting;
+        home_request owned;
+        for (int t = 0; t < HOME_SF_WAYS; t++) own(owner, set_line(set, t));
+        own(owner, other);
+        evicting = env.agents[requester].request(set_line(set, HOME_SF_WAYS), HOME_OP_READ_OWN);
+        env.cycles(gap);
+        owned = env.agents[requester].request(other, HOME_OP_READ_OWN);
+        for (int n = 0; n < 200 && !evicting.accepted; n++) env.cycles(1);
+        env.cycles(delay);
+        env.reset_agent(owner, 20, 1);
+        env.wait_filled(evicting);
+        env.wait_filled(owned);
+        settle();
+      end
+    end
     env.drain();
   endtask
 endclass

@@ -370,7 +370,7 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | home node tests | all pass | 103 passed, 0 failed (12 snoop filter unit, 81 top-level, 10 with the FAU plugged in), and 1 known-issue case failing | `make test` |
 | RTL line coverage | at least 90% | 98.3% (346 of 352) | `make coverage` |
 | RTL branch coverage | at least 90% | 98.2% (721 of 734) | `make coverage` |
-| cover points of the test plan | every point reached or excluded with a reason | 52 of 53 reached, `reset_owner_before_snoop` not reached (see Known issues) | `make coverage` |
+| cover points of the test plan | every point reached or excluded with a reason | 52 of 53 reached, `reset_owner_before_snoop` not reached, measured before the test that reaches it (see Known issues) | `make coverage` |
 | SymbiYosys proofs, reduced build | all pass | 7 passed, 0 failed (5 unbounded, 2 bounded) | `make formal` |
 | message model `fau_home_node` | no violation | 393,104 states, no error | `make model` |
 | pipeline model `fau_home_pipe` | no violation | 541,176 states, no error | `make model` |
@@ -432,9 +432,12 @@ Macros count as cells.
   CompAck's leaving the queue. These three tests and the reset tests added
   beside them in `dv/tests/cases/home.list` came after the figures of
   `make test` and `make coverage` above, and were run one by one.
-- The cover point `reset_owner_before_snoop` is not reached by any test
-  (`dv/home_cover_exclude.txt`, marked `known:`). `make coverage` reports it
-  and does not fail on it.
+- The cover point `reset_owner_before_snoop` is reached by the test of that
+  name on the coverage build of the home testbench, and is no longer
+  excluded. `make coverage` was not run again, so the figure of cover points
+  above predates it and the points added for messages that wait at a reset.
+  Two of these, `ack_queue_at_reset` and `ack_stage_at_reset`, are listed in
+  `dv/home_cover_exclude.txt` as known issues.
 - Two planted faults of `dv/mutants/home_mutants.tsv` survive and are left
   out of `make mutants` (`HOME_MUTANTS_OPEN` in the Makefile): M27, an
   inverted line compare of the memory interface's read-after-write hold,
