@@ -344,9 +344,9 @@ Home node
 The home node's plan was reviewed in the same way before design. HR-1 to HR-5
 come from that review, HOME-NODE-1 and HOME-NODE-2 from the message model
 ``fau_home_node`` and HOME-PIPE-1 from the pipeline model ``fau_home_pipe``
-(see ``doc/home_protocol.rst``), and HREV-1 from reading the RTL against the
-specification. Tests are those of ``dv/tests/cases/home.list`` unless named
-otherwise.
+(see ``doc/home_protocol.rst``), and HREV-1 to HREV-3 from reading the RTL
+against the specification. Tests are those of ``dv/tests/cases/home.list``
+unless named otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -452,3 +452,26 @@ otherwise.
      - Ingress marks every queued request of an agent whose ready falls, and
        a marked request completes without a fill.
      - reset_queued_request, reset_agent_mid_traffic
+   * - HREV-2
+     - major
+     - Agents O and R are reset at overlapping times. R's ReadOwn has had its
+       CompAck, and R's write-back of L, taken whole, is on its way to the
+       line table when R resets. A write-back header of O for L waits in the
+       line table's header stage (in the test, a write-back of a line that O
+       never held), so R's transaction stops waiting for R's header and
+       removes R, and R's data never reaches memory.
+     - Open. The transaction must go on waiting for the requester's header
+       while headers of other agents wait.
+     - reset_overlap_other_wb (``dv/tests/cases/home_known.list``, fails with
+       seeds 1 to 3), reset_wb_after_ack, reset_wb_queued
+   * - HREV-3
+     - major
+     - R's write-back overtakes its CompAck and is kept. The CompAck is taken
+       behind another that waits for its error report, and R resets while it
+       waits in ingress's CompAck queue. The queue drops it, and the kept
+       write-back is released unwritten although the home took the CompAck.
+     - Open. A CompAck taken before its agent's ready fell must count as
+       arrived wherever it waits.
+     - reset_ack_queued and reset_ack_leaving_queue
+       (``dv/tests/cases/home_known.list``, both fail with seeds 1 to 3),
+       reset_ack_at_accept
