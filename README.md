@@ -346,7 +346,7 @@ the agents' states, every fill checked, every request answered once).
 | Snoop engine: fan-out to every holder, one snoop per cycle, per-agent fabric readies, response checks and hit data capture | `readown_many_sharers`, `grant_owned_shared_hit_keep`, `snoop_full_queues`, `rand_64_agents` |
 | Data path: two-beat fills and write-backs, 16-line write buffer, fill buffer per line table entry, copy of hit data for memory | `write_buffer_full`, `clean_wb_after_forward`, `rand_mem_backpressure` |
 | Memory interface: 32 tracked writes, reads after every tracked write of their line, out-of-order read data | `wb_then_reread`, `perf_random_grants`, `rand_mem_backpressure` |
-| Agent reset: queued requests completed without a fill, the reset requester's transaction completed, snoops counted as answered, fills withdrawn, the sweep | `reset_agent_mid_traffic`, `reset_queued_request`, `reset_queued_rerequest`, `reset_queued_victim`, `reset_requester_owner_wb`, `reset_owner_snoop_pending`, `reset_owner_wb_pending`, `reset_owner_at_lookup`, `reset_requester_fill_pending`, `reset_wb_before_compack`, `reset_after_wb`, `reset_half_wb`, `reset_first_cycle`, `plug_fau_reset` |
+| Agent reset: queued requests completed without a fill, the reset requester's transaction completed, snoops counted as answered, fills withdrawn, the sweep | `reset_agent_mid_traffic`, `reset_queued_request`, `reset_queued_rerequest`, `reset_queued_victim`, `reset_requester_owner_wb`, `reset_owner_snoop_pending`, `reset_owner_wb_pending`, `reset_owner_at_lookup`, `reset_requester_fill_pending`, `reset_wb_before_compack`, `reset_after_wb`, `reset_half_wb`, `reset_first_cycle`, `reset_request_in_skid`, `reset_requester_at_accept`, `reset_ack_at_accept`, `reset_wb_after_ack`, `reset_wb_queued`, `plug_fau_reset` |
 | Home reset with every agent, `home_ready` 136 cycles after the release | `reset_home_mid_traffic`, `reset_first_cycle`, `line_zero_after_reset` |
 | Protocol errors logged (eight entries, lost count, interrupt), the message dropped | `err_opcode`, `err_not_ready`, `err_ack`, `err_wb_owner`, `err_wb_beat`, `err_snp_id`, `err_snp_agent`, `err_snp_beat`, `err_log_overflow`, `err_log_same_cycle`, `err_lost_saturates` |
 | APB4 register file with counters, described for software in `sw/fau_home_regs.h` | `regs_reset_values`, `regs_access`, `regs_counters` |
@@ -370,7 +370,7 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | home node tests | all pass | 103 passed, 0 failed (12 snoop filter unit, 81 top-level, 10 with the FAU plugged in), and 1 known-issue case failing | `make test` |
 | RTL line coverage | at least 90% | 98.3% (346 of 352) | `make coverage` |
 | RTL branch coverage | at least 90% | 98.2% (721 of 734) | `make coverage` |
-| cover points of the test plan | every point reached or excluded with a reason | 52 of 53 reached, `reset_owner_before_snoop` not reached (see Known issues) | `make coverage` |
+| cover points of the test plan | every point reached or excluded with a reason | 52 of 53 reached, `reset_owner_before_snoop` not reached, measured before the test that reaches it (see Known issues) | `make coverage` |
 | SymbiYosys proofs, reduced build | all pass | 7 passed, 0 failed (5 unbounded, 2 bounded) | `make formal` |
 | message model `fau_home_node` | no violation | 393,104 states, no error | `make model` |
 | pipeline model `fau_home_pipe` | no violation | 541,176 states, no error | `make model` |
@@ -418,9 +418,12 @@ Macros count as cells.
   stage into the transactions (-458 to -368 ps), the line table's update into
   the snoop filter (-644.7 ps, mostly inside the snoop filter), and the
   register file's `pslverr` from `penable` (-127.1 ps).
-- The cover point `reset_owner_before_snoop` is not reached by any test
-  (`dv/home_cover_exclude.txt`, marked `known:`). `make coverage` reports it
-  and does not fail on it.
+- The cover point `reset_owner_before_snoop` is reached by the test of that
+  name on the coverage build of the home testbench, and is no longer
+  excluded. `make coverage` was not run again, so the figure of cover points
+  above predates it and the points added for messages that wait at a reset.
+  Two of these, `ack_queue_at_reset` and `ack_stage_at_reset`, are listed in
+  `dv/home_cover_exclude.txt` as known issues.
 - Two planted faults of `dv/mutants/home_mutants.tsv` survive and are left
   out of `make mutants` (`HOME_MUTANTS_OPEN` in the Makefile): M27, an
   inverted line compare of the memory interface's read-after-write hold,
