@@ -267,7 +267,10 @@ Snoop read, release and loss
 store reads the four rows through the fold adder, passes two beats to the agent
 on ``store_agent_snp``, invalidates the way, reports a loss on
 ``store_sync_loss`` and pulses ``store_sched_snoop_done``. The way stays pinned
-while the entry lives.
+while the entry lives. The line's partial, if any, is added on the way out. A
+fold of the line that has written no row yet is dropped when the snoop
+arrives, and no fold of the line starts in that cycle, because the snoop read
+would otherwise wait for the whole fold.
 
 ``sched_store_release`` starts the write-back of a drained PASSTHRU line. The
 way becomes EVICTING in that cycle. The store reads the line through the fold
@@ -307,6 +310,15 @@ its arrival at the scheduler to ``store_sched_snoop_done``, the scheduler also
 issues no op to the four banks of the snooped set. ALU reads and writes
 outrank the snoop read, and a hot row in one of those banks would otherwise
 delay the drain and the read-out past the snoop budget.
+
+The store raises the same four banks in ``store_sched_bank_hold`` itself, from
+the second cycle after an ``LK_SNOOP`` lookup until the cycle after the snoop
+answer is first offered, or until the lookup returns without a hit. The ops
+issued before the hold then write their rows before the snoop read starts, so
+the read's share of the snoop budget (12 cycles from ``sched_store_snoop`` to
+the first answer beat offered) does not rest on how early the scheduler stops
+issuing. Within the FAU this hold falls inside the scheduler's own, and it
+cancels no pick.
 
 ``alu_store_watchq_loc`` names the location of the op in stage X and
 ``store_alu_watched`` returns its watched bit in the same cycle from flops.

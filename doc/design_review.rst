@@ -6,7 +6,7 @@ through it. Each finding below has the case that fails without its fix, the
 fix now in the design and the test or run that covers it. Findings DR-1 to
 DR-12 come from the review of the plan, SR-1 to SR-6 from a second review,
 HOME-1 and PIPE-1 to PIPE-4 from the protocol models (see Protocol
-models), REV-1 to REV-9 from a review of the RTL and its measured
+models), REV-1 to REV-10 from a review of the RTL and its measured
 results, and FV-1 to FV-3 from the SymbiYosys proofs (``dv/formal``). Top-level
 tests are those of ``dv/tests/cases/top.list``, and
 ``make model`` runs both protocol models.
@@ -295,6 +295,18 @@ tests are those of ``dv/tests/cases/top.list``, and
        the snooped set, so the writes in flight drain before the read-out. The
        worst answer over 100 seeds fell to 17 cycles.
      - hot_row_bank (seed 296, and 291 and 295 at reduced size)
+   * - REV-10
+     - major
+     - At the reduced size the store unit testbench, whose scheduler issues to
+       the snooped banks until the snoop read starts, saw snoop reads of 13
+       and 15 cycles against the store's 12-cycle share. Ops issued before the
+       read wrote its banks for five cycles in a row, a fold of the snooped
+       line could start in the snoop's own cycle and hold the read for five
+       more, and a watched line then waited for the loss port.
+     - The store holds the snooped set's banks at issue itself, from the
+       second cycle after the snoop lookup until the answer is offered, and
+       starts no fold of a line in the cycle its snoop arrives.
+     - dv/unit/store (seeds 21 and 37 of ``store.list``)
    * - FV-1
      - major
      - Two lines of one set parity have ops on one word pair, issued every

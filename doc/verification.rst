@@ -422,7 +422,7 @@ Point                                  Module               Reached when        
                                                                                                       six more
 ``snoop_during_rerequest``             ``fau_agent_cov``    a snoop taken while the home holds the    snoop_during_rerequest
                                                             ReadOwn of the same line
-``bank_hold``                          ``fau_store_cov``    a bank hold raised                        hot_row_bank, store and 21 more
+``bank_hold``                          ``fau_store_cov``    a bank hold raised by two refusals        hot_row_bank, store and 21 more
 ``every_partial_slot_taken``           ``fau_store_cov``    all 8 partial slots in use                partial_eviction, clean_merge_evict,
                                                                                                       rand_init, store
 ``eviction_of_merged_line``            ``fau_store_cov``    a victim that holds a partial slot        evict_merged, store
@@ -645,7 +645,8 @@ proofs together with the top-level scoreboard, which checks it in every test.
    no proof bounds how long.
 ``fau_store_bank_hold``
    Store accesses ranked above the watched one leave its bank alone, so
-   competition among the store's own accesses is not covered.
+   competition among the store's own accesses is not covered. The bank hold
+   of an open snoop is a free input, as it only takes ops away.
 ``fau_store_alu_write``
    Lines come from 16 tags in sets 0 and 1, three line table entries and the
    reserved one are used, flops without reset and the tag RAMs start at zero,

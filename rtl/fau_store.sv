@@ -87,6 +87,12 @@ module fau_store
   logic      [        NUM_BANKS-1:0]                 snp_req;
   logic      [        NUM_BANKS-1:0]                 snp_next_req;
   logic      [       BANK_ROW_W-1:0]                 snp_row;
+  logic      [        NUM_BANKS-1:0]                 snp_hold;
+  logic                                              snoop_look;
+  logic                                              snoop_miss;
+  logic                                              snoop_open_q;
+  fau_loc_t                                          snoop_set_q;
+  fau_loc_t                                          snoop_set_d;
   logic      [        NUM_BANKS-1:0]                 snp_gnt;
   logic      [        NUM_BANKS-1:0]                 fill_req;
   logic      [        NUM_BANKS-1:0][BANK_ROW_W-1:0] fill_row;
@@ -193,6 +199,7 @@ module fau_store
       .snp_next_req(snp_next_req),
       .snp_row     (snp_row),
       .snp_gnt     (snp_gnt),
+      .snp_hold    (snp_hold),
       .fill_req    (fill_req),
       .fill_row    (fill_row),
       .fill_wdata  (fill_wdata),
@@ -323,6 +330,32 @@ module fau_store
       .bank_gnt      (fold_gnt),
       .bank_rdata    (bank_rdata)
   );
+
+  // The snooped set's banks are held at issue from the second cycle after the
+  // snoop lookup until the answer is offered. ALU writes outrank the snoop read and
+  // are never refused, so the ops issued before the hold must drain first.
+  assign snoop_look = sched_store_lookup_valid && (sched_store_lookup.kind == LK_SNOOP);
+  assign snoop_miss = store_sched_lookup_res_valid && (store_sched_lookup_res.kind == LK_SNOOP)
+                    && !store_sched_lookup_res.hit;
+
+  always_comb begin
+    snoop_set_d     = '0;
+    snoop_set_d.set = fau_set_of(sched_store_lookup.line);
+    snp_hold        = '0;
+    for (int wordpair = 0; wordpair < WORDPAIRS; wordpair++) begin
+      snp_hold[fau_bank_of(snoop_set_q, 2'(wordpair)).bank] = snoop_open_q && !snoop_miss;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snoop_open_q <= 1'b0;
+    else if (snoop_look) snoop_open_q <= 1'b1;
+    else if (snoop_miss || store_agent_snp_valid) snoop_open_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (snoop_look) snoop_set_q <= snoop_set_d;
+  end
 
   // install pulse
   always_ff @(posedge clk or negedge rst_n) begin

@@ -17,6 +17,7 @@ module fau_store_banks
     input  logic [ NUM_BANKS-1:0] snp_next_req,
     input  logic [BANK_ROW_W-1:0] snp_row,
     output logic [ NUM_BANKS-1:0] snp_gnt,
+    input  logic [ NUM_BANKS-1:0] snp_hold,
 
     input  logic [NUM_BANKS-1:0]                 fill_req,
     input  logic [NUM_BANKS-1:0][BANK_ROW_W-1:0] fill_row,
@@ -57,6 +58,7 @@ module fau_store_banks
   logic [NUM_BANKS-1:0]                 alu_rd_refused;
   logic [NUM_BANKS-1:0]                 fill_refused;
   logic [NUM_BANKS-1:0]                 wb_refused;
+  logic [NUM_BANKS-1:0]                 refusal_hold;
   logic [NUM_BANKS-1:0]                 hold_d;
   logic [NUM_BANKS-1:0]                 store_refused_q;
   logic [NUM_BANKS-1:0]                 store_refused_d;
@@ -144,8 +146,9 @@ module fau_store_banks
   assign fill_refused = fill_req & ~fill_gnt;
   assign wb_refused = wb_req & ~wb_gnt;
   assign fold_refused = fold_req & ~fold_gnt;
-  assign hold_d         = (snp_refused & snp_refused_q) | (alu_rd_refused & alu_rd_refused_q)
+  assign refusal_hold   = (snp_refused & snp_refused_q) | (alu_rd_refused & alu_rd_refused_q)
                         | (fill_refused & fill_refused_q) | (wb_refused & wb_refused_q) | (fold_refused & fold_refused_q);
+  assign hold_d = refusal_hold | snp_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

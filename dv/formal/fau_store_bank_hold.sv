@@ -9,6 +9,7 @@ module fau_store_bank_hold
     input fau_req_flit_t ingress_alu_rd_flit,
 
     input logic [ NUM_BANKS-1:0]                 snp_next_req,
+    input logic [ NUM_BANKS-1:0]                 snp_hold,
     input logic [ NUM_BANKS-1:0]                 snp_req,
     input logic [BANK_ROW_W-1:0]                 snp_row,
     input logic [ NUM_BANKS-1:0]                 fill_req,
@@ -128,6 +129,7 @@ module fau_store_bank_hold
       .snp_req     (snp_req),
       .snp_row     (snp_row),
       .snp_gnt     (snp_gnt),
+      .snp_hold    (snp_hold),
       .fill_req    (fill_req),
       .fill_row    (fill_row),
       .fill_wdata  (fill_wdata),

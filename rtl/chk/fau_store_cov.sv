@@ -3,7 +3,7 @@ module fau_store_cov
 (
     input logic                        clk,
     input logic                        rst_n,
-    input logic     [   NUM_BANKS-1:0] store_sched_bank_hold,
+    input logic     [   NUM_BANKS-1:0] refusal_hold,
     input logic     [NUM_PARTIALS-1:0] partial_valid,
     input fau_loc_t                    partial_loc            [NUM_PARTIALS],
     input logic                        victim_valid,
@@ -23,7 +23,7 @@ module fau_store_cov
   end
 
   bank_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) store_sched_bank_hold != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) refusal_hold != '0);
 
   every_partial_slot_taken :
   cover property (@(posedge clk) disable iff (!rst_n) partial_valid == '1);
@@ -40,7 +40,7 @@ endmodule
 bind fau_store fau_store_cov u_fau_store_cov (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .store_sched_bank_hold  (store_sched_bank_hold),
+    .refusal_hold           (u_banks.refusal_hold),
     .partial_valid          (u_partial.valid_q),
     .partial_loc            (u_partial.loc_q),
     .victim_valid           (victim_valid),

@@ -317,6 +317,7 @@ module fau_store_tb;
   bit           [NUM_LOCS-1:0] model_partial;
   int unsigned                 merges = 0;
   int unsigned                 snoop_start = 0;
+  int unsigned                 snoop_last = 0;
   int unsigned                 snoop_worst = 0;
   bit                          snoop_seen = 1'b1;
   bit                          directed_on;
@@ -567,8 +568,12 @@ module fau_store_tb;
     check(store_alu_watched == snap[current][loc_index(alu_store_watchq_loc)].watched,
           "watched bit");
 
-    // hot row stream
-    if (hot_entry >= 0 && store_sched_bank_hold[{hot_wordpair, entries[hot_entry].loc.set[0]}]) begin
+    // hot row stream, holds of a snoop of the same banks left out
+    if (hot_entry >= 0 && snoop_state != S_IDLE) begin
+      if (snoop_line[0] == entries[hot_entry].loc.set[0]) snoop_last = cycle;
+    end
+    if (hot_entry >= 0 && store_sched_bank_hold[{hot_wordpair, entries[hot_entry].loc.set[0]}]
+        && cycle - snoop_last > 2) begin
       hot_hold_seen++;
     end
 

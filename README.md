@@ -103,6 +103,7 @@ the requirements.
 | random lines, 96-cycle fill, ops per cycle | at least 0.45 | 0.483 | `make test` (perf_random_lines) |
 | snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 15, and 15 with background traffic | `make test` (perf_snoop_latency) |
 | snoop next to a hot row in one of its banks, worst of 12 snoops, cycles to the last answer beat | at most 24 | 15 and 17 (seeds 291 and 296) | `make test` (hot_row_bank) |
+| store snoop read, `sched_store_snoop` to the first answer beat offered, slowest of the store unit test's listed seeds | at most 12, the store's share of the 24 | 11 shipped, 10 reduced | `make test`, `make reduced` (store unit test) |
 | top-level and unit tests, shipped build | all pass | 98 passed, 0 failed | `make test` |
 | unit tests and short top-level list, reduced build | all pass | 38 passed, 0 failed | `make reduced` |
 | SymbiYosys proofs, reduced build | all pass | 16 passed, 0 failed (14 unbounded, 2 bounded) | `make formal` |
@@ -260,16 +261,13 @@ requirements.
     of the scheduler, the ALU and the tags hold ends of the six connections
     that still miss their budgets and are expected to fail setup on those
     ports.
-- At the reduced size the store can take 13 cycles for a snoop read, one
-  more than its 12-cycle share of the 24-cycle snoop budget that its unit
-  testbench checks. The listed seeds of `dv/tests/cases/store.list` pass, but
-  seeds 21 and 37 of that test outside the list fail on it: the snoop read
-  loses five cycles in a row to ALU writes of ops already in the pipeline,
-  and a watched line then waits for the loss port. The ALU read ranks above
-  the snoop read since this release, and the snoop read is announced a cycle
-  ahead so that it wins the bank in the cycle it arrives, but nothing holds
-  back writes of ops already issued. The top-level snoop targets hold (15 and
-  17 cycles at most, `make test`).
+- The store unit testbench drops `sync_store_loss_ready` at random, which
+  the synchronization unit does only in reset, and a snoop read of a watched
+  line waits for it. At the reduced size seed 253 of the store unit test
+  reads its banks at once but waits eight cycles in a row for the loss port,
+  and its slowest snoop read is 13 cycles against the store's share of 12
+  (`dv/tests/cases/store_known.list`). The share leaves seven cycles for such
+  waits.
 - The two gate-level tests of `make gates` in Verilator (`directed_amoadd`
   and `rand_amoadd_few_lines`) were not run on the netlist of this release.
   The build was stopped after 9 of its 128 files to keep memory free for
