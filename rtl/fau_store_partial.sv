@@ -194,7 +194,7 @@ module fau_store_partial
   fau_loc_t                    fold_pend_loc_q;
   logic        [    SLOTS-1:0] pend_hits;
   logic        [    SLOTS-1:0] oldest;
-  logic        [    SLOTS-1:0] snooped;
+  logic                        start_snooped;
   logic        [    SLOTS-1:0] start_pick;
   logic                        fold_start;
   logic        [   SLOT_W-1:0] start_slot;
@@ -210,20 +210,19 @@ module fau_store_partial
   assign fold_busy_loc = cur_loc;
   assign pend_hits     = fold_pend_q ? slots_at(fold_pend_loc_q) : '0;
 
-  // The oldest slot makes room once every slot is in use. A slot whose line is
-  // snooped in this cycle is leaving, and a fold started now would hold up
-  // the snoop read for the whole fold.
+  // the oldest slot makes room once every slot is in use
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       oldest[s] = valid_q[s] && !leaving_q[s] && ((older_q[s] & valid_q & ~leaving_q) == '0);
     end
-    snooped = snoop_valid ? slots_at(snoop_loc) : '0;
     start_pick = (pend_hits & ~leaving_q) != '0 ? (pend_hits & ~leaving_q)
                : (free_any ? '0 : oldest);
-    start_pick = start_pick & ~snooped;
   end
 
-  assign fold_start = (fold_state_q == FOLD_IDLE) && (start_pick != '0);
+  // A slot whose line is snooped in this cycle is leaving, and a fold started
+  // now would hold up the snoop read for the whole fold.
+  assign start_snooped = snoop_valid && (snoop_loc == loc_q[start_slot]);
+  assign fold_start = (fold_state_q == FOLD_IDLE) && (start_pick != '0) && !start_snooped;
   assign start_slot = first_of(start_pick);
   // a snoop takes the line through the outbound adder, so a fold that has
   // written nothing yet is dropped to answer sooner
