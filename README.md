@@ -99,10 +99,10 @@ the requirements.
 | figure | target | measured | make target |
 |--------|--------|----------|-------------|
 | hot counter, 64 requesters on one 8-byte word, ops per cycle | at least 0.95 | 1.000 | `make test` (perf_hot_counter) |
-| random lines, 60-cycle fill, ops per cycle | at least 0.45 | 0.484 | `make test` (perf_random_lines) |
-| random lines, 96-cycle fill, ops per cycle | at least 0.45 | 0.483 | `make test` (perf_random_lines) |
-| snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 15, and 15 with background traffic | `make test` (perf_snoop_latency) |
-| snoop next to a hot row in one of its banks, worst of 12 snoops, cycles to the last answer beat | at most 24 | 15 and 17 (seeds 291 and 296) | `make test` (hot_row_bank) |
+| random lines, 60-cycle fill, ops per cycle | at least 0.45 | 0.490 | `make test` (perf_random_lines) |
+| random lines, 96-cycle fill, ops per cycle | at least 0.45 | 0.484 | `make test` (perf_random_lines) |
+| snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 15, and 14 with background traffic | `make test` (perf_snoop_latency) |
+| snoop next to a hot row in one of its banks, worst of 12 snoops, cycles to the last answer beat | at most 24 | 17 and 16 (seeds 291 and 296) | `make test` (hot_row_bank) |
 | store snoop read, `sched_store_snoop` to the first answer beat offered, slowest of the store unit test's listed seeds | at most 12, the store's share of the 24 | 11 shipped, 10 reduced | `make test`, `make reduced` (store unit test) |
 | top-level and unit tests, shipped build | all pass | 98 passed, 0 failed | `make test` |
 | unit tests and short top-level list, reduced build | all pass | 38 passed, 0 failed | `make reduced` |
