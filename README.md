@@ -104,8 +104,8 @@ the requirements.
 | snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 15, and 14 with background traffic | `make test` (perf_snoop_latency) |
 | snoop next to a hot row in one of its banks, worst of 12 snoops, cycles to the last answer beat | at most 24 | 17 and 16 (seeds 291 and 296) | `make test` (hot_row_bank) |
 | store snoop read, `sched_store_snoop` to the first answer beat offered, slowest of the store unit test's listed seeds | at most 12, the store's share of the 24 | 11 shipped, 10 reduced | `make test`, `make reduced` (store unit test) |
-| top-level and unit tests, shipped build | all pass | 98 passed, 0 failed | `make test` |
-| unit tests and short top-level list, reduced build | all pass | 38 passed, 0 failed | `make reduced` |
+| top-level and unit tests, shipped build | all pass | 100 passed, 0 failed | `make test` |
+| unit tests and short top-level list, reduced build | all pass | 40 passed, 0 failed | `make reduced` |
 | SymbiYosys proofs, reduced build | all pass | 16 passed, 0 failed (14 unbounded, 2 bounded) | `make formal` |
 | planted faults | at most two waived | 29 killed, 1 proved equivalent (M26) | `make mutants` |
 | RTL line coverage | at least 90% | 99.1% (465 of 469) | `make coverage` |
