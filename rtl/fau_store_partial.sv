@@ -194,6 +194,7 @@ module fau_store_partial
   fau_loc_t                    fold_pend_loc_q;
   logic        [    SLOTS-1:0] pend_hits;
   logic        [    SLOTS-1:0] oldest;
+  logic                        start_snooped;
   logic        [    SLOTS-1:0] start_pick;
   logic                        fold_start;
   logic        [   SLOT_W-1:0] start_slot;
@@ -218,7 +219,10 @@ module fau_store_partial
                : (free_any ? '0 : oldest);
   end
 
-  assign fold_start = (fold_state_q == FOLD_IDLE) && (start_pick != '0);
+  // A slot whose line is snooped in this cycle is leaving, and a fold started
+  // now would hold up the snoop read for the whole fold.
+  assign start_snooped = snoop_valid && (snoop_loc == loc_q[start_slot]);
+  assign fold_start = (fold_state_q == FOLD_IDLE) && (start_pick != '0) && !start_snooped;
   assign start_slot = first_of(start_pick);
   // a snoop takes the line through the outbound adder, so a fold that has
   // written nothing yet is dropped to answer sooner
