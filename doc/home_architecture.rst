@@ -361,3 +361,61 @@ Cycle  Step
 51     beat 0 captured, beat 1 read
 52     fill beat 0 on the fill channel
 =====  ==================================================================
+
+Miss latency under load
+-----------------------
+
+With the FAU plugged in as agent 0 and nearly every operation a miss, each
+miss also brings a write-back of the FAU's victim, so the home serves two
+lookups, two updates, a memory read and a memory write per line. The
+testbench's monitor ``fau_home_plug_perf`` follows every ReadOwn of the FAU
+from response 2,000 to the last of the 12,000 responses of
+``plug_perf_random_lines`` and prints the split below (``make test``,
+``plug_perf_random_lines``, seed 1, 40-cycle memory, 9,341 misses, 0.418
+operations per cycle). The figures are averages in cycles.
+
+=======================================================  =======
+Step                                                     Cycles
+=======================================================  =======
+request accepted to general entry allocated              6.7
+entry allocated to lookup issued                         13.7
+lookup issued to memory read issued                      6.3
+memory read issued to first read data                    43.0
+first read data to fill beat 0 sent                      18.0
+fill beat 0 sent to taken by the FAU                     3.6
+taken by the FAU to CompAck at the home                  12.8
+CompAck to the end of the transaction                    8.4
+request accepted to fill beat 0 sent (worst 202)         87.6
+=======================================================  =======
+
+==============================================  ============================
+Resource                                        Use over the window
+==============================================  ============================
+general entries                                 41.8 of 44 busy, all busy in
+                                                27% of the cycles, 92.0
+                                                cycles from lookup to end
+write-back entries                              9.3 of 12 busy
+eviction entries                                0.0 of 8 busy
+FAU trackers                                    37.6 of 48 busy, 96.3 cycles
+                                                each
+fill channel                                    valid in 92.1%, a beat taken
+                                                in 78.4% of the cycles
+memory read channel                             valid in 38.9%
+memory write channel                            valid in 78.6%
+snoop filter lookup port                        valid in 98.1%, refused in
+                                                19.9% of the cycles
+snoop filter update port                        valid in 78.4%
+write-back channel                              refused in 15.8% of the
+                                                cycles, nearly all by the
+                                                limit of two write-backs on
+                                                their way to the table
+==============================================  ============================
+
+The lookup port carries a request lookup and a write-back pool lookup for
+every line, 0.78 lookups a cycle, and loses another 0.2 of its cycles to
+updates that take the bank of the lookup waiting in L0. Entries therefore
+wait 13.7 cycles for the port after their allocation. The write-back pool
+fills behind the same port, so write-back headers wait in the data path and
+the write-back channel refuses the FAU's victims. A fill is refused at the
+FAU's full fill queue in 13.7% of the cycles, and fills wait 18 cycles after
+their data has arrived.

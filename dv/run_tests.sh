@@ -32,7 +32,7 @@ run_one() {
     reason=$(grep -m1 -E '^(ERROR|%Error|TEST FAILED)' "$log")
     [[ $rc -eq 124 ]] && reason="timed out after ${limit}s"
     [[ -z "$reason" ]] && reason="exit code $rc, no result line"
-    printf 'FAIL  %-26s seed %-6s %4ss %s\n' "$name" "$seed" "$took" "$reason" > "$results/$index"
+    printf 'FAIL  %-26s seed %-6s %4ss %s %s\n' "$name" "$seed" "$took" "$reason" "$perf" > "$results/$index"
   fi
 }
 

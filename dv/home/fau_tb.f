@@ -8,4 +8,5 @@ dv/home/plug/fau_home_plug_if.sv
 dv/home/plug/fau_home_plug_pkg.sv
 dv/home/plug/fau_home_plug_mux.sv
 dv/home/plug/fau_home_plug_fabric.sv
+dv/home/plug/fau_home_plug_perf.sv
 dv/home/plug/fau_home_fau_tb.sv

@@ -64,6 +64,12 @@ module fau_home_fau_tb;
       .plug(plug)
   );
 
+  fau_home_plug_perf u_perf (
+      .clk (clk),
+      .bus (bus),
+      .plug(plug)
+  );
+
   fau_home_top u_home (
       .clk                    (clk),
       .rst_n                  (plug.rst_n),
@@ -180,6 +186,7 @@ module fau_home_fau_tb;
     plug.model_fabric_fill_ready = '0;
     plug.model_fabric_snp_ready = '0;
     plug.model_fabric_agent_ready = '1;
+    plug.perf_window = 1'b0;
 
     // real falling edges, so the reset synchronizers see them under random initial state
     #(PERIOD / 8);

@@ -70,4 +70,7 @@ interface fau_home_plug_if (
   logic [HOME_AGENTS-1:0] model_fabric_fill_ready;
   logic [HOME_AGENTS-1:0] model_fabric_snp_ready;
   logic [HOME_AGENTS-1:0] model_fabric_agent_ready;
+
+  // measurement window of the cycle split, set by a performance test
+  logic                   perf_window;
 endinterface

@@ -223,6 +223,14 @@ class plug_tests;
     start();
     env.record_times = 1;
     env.add_requesters(32, total / 32, 8, p);
+    fork
+      begin
+        while (env.rsp_times.size() < 2000) env.cycles(1);
+        home.port.perf_window = 1'b1;
+        while (env.rsp_times.size() < total) env.cycles(1);
+        home.port.perf_window = 1'b0;
+      end
+    join_none
     env.wait_traffic();
     $display("INFO  %0d ReadOwns, %0.1f trackers busy on average", home.readowns,
              real'(home.tracker_cycles) / real'(home.busy_cycles));
