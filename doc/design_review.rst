@@ -344,9 +344,10 @@ Home node
 The home node's plan was reviewed in the same way before design. HR-1 to HR-5
 come from that review, HOME-NODE-1 and HOME-NODE-2 from the message model
 ``fau_home_node`` and HOME-PIPE-1 from the pipeline model ``fau_home_pipe``
-(see ``doc/home_protocol.rst``), and HREV-1 from reading the RTL against the
-specification. Tests are those of ``dv/tests/cases/home.list`` unless named
-otherwise.
+(see ``doc/home_protocol.rst``), HREV-1 from reading the RTL against the
+specification, and HREV-2 from the measured cycle split of
+``plug_perf_random_lines`` (see ``doc/home_architecture.rst``). Tests are
+those of ``dv/tests/cases/home.list`` unless named otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -452,3 +453,16 @@ otherwise.
      - Ingress marks every queued request of an agent whose ready falls, and
        a marked request completes without a fill.
      - reset_queued_request, reset_agent_mid_traffic
+   * - HREV-2
+     - major
+     - The FAU runs random lines through the home, nearly all misses. Every
+       line needs a request lookup and a write-back pool lookup, and updates
+       took the bank of the waiting lookup first, so the lookup port was busy
+       in 98% of the cycles. Entries waited 13.7 cycles for it, write-backs
+       backed up to the FAU, and 44 general entries gave 0.418 operations a
+       cycle against 0.45.
+     - An update that would write the bank of the lookup waiting in L0 is
+       refused once and wins in the next cycle. The line table has 48
+       general, 12 write-back and 4 eviction entries.
+     - plug_perf_random_lines (``dv/tests/cases/home_fau.list``),
+       perf_random_grants, dv/unit/home_sf

@@ -31,8 +31,8 @@ Sizes
 Item                              Size           Implemented as
 ================================  =============  ===============================================
 request buffer                    128            flops in ingress, links in the line table
-line table                        64 entries     flops: 0 to 43 general, 44 to 55 write-back
-                                                 pool, 56 to 63 eviction pool
+line table                        64 entries     flops: 0 to 47 general, 48 to 59 write-back
+                                                 pool, 60 to 63 eviction pool
 snoop filter                      512 x 8 ways   per bank and way one ``fau_ram_1p`` of 128
                                                  rows of tag and state and one of 128 rows of
                                                  presence vector (``fakeram7_128x64``), four
@@ -233,7 +233,11 @@ L3    result     ``sf_table_result`` with the chosen way's entry and the victim 
 
 A lookup that arrives with the input register empty and its bank free skips
 the register and is read in its arrival cycle. A lookup that meets a busy bank
-stays in L0 for another cycle. An update
+stays in L0 for another cycle. An update that would write the bank of the
+lookup waiting in the input register is refused for one cycle
+(``sf_table_update_ready`` low) and then wins, so the lookup waits at most one
+update. The lookup port carries a request lookup and a write-back pool lookup
+for every line of the FAU and is the busier of the two ports. An update
 writes the tag and state macro and the vector macro of its way only, so no
 read-modify-write is needed.
 
@@ -371,51 +375,57 @@ lookups, two updates, a memory read and a memory write per line. The
 testbench's monitor ``fau_home_plug_perf`` follows every ReadOwn of the FAU
 from response 2,000 to the last of the 12,000 responses of
 ``plug_perf_random_lines`` and prints the split below (``make test``,
-``plug_perf_random_lines``, seed 1, 40-cycle memory, 9,341 misses, 0.418
-operations per cycle). The figures are averages in cycles.
+``plug_perf_random_lines``, seed 1, 40-cycle memory). The first column was
+measured with 44 general, 12 write-back and 8 eviction entries and updates
+always ahead of lookups, the second on the current design. The figures are
+averages in cycles.
 
-=======================================================  =======
-Step                                                     Cycles
-=======================================================  =======
-request accepted to general entry allocated              6.7
-entry allocated to lookup issued                         13.7
-lookup issued to memory read issued                      6.3
-memory read issued to first read data                    43.0
-first read data to fill beat 0 sent                      18.0
-fill beat 0 sent to taken by the FAU                     3.6
-taken by the FAU to CompAck at the home                  12.8
-CompAck to the end of the transaction                    8.4
-request accepted to fill beat 0 sent (worst 202)         87.6
-=======================================================  =======
+=======================================================  ==========  ==========
+Step                                                     before      current
+=======================================================  ==========  ==========
+request accepted to general entry allocated              6.7         6.3
+entry allocated to lookup issued                         13.7        0.4
+lookup issued to memory read issued                      6.3         6.0
+memory read issued to first read data                    43.0        41.4
+first read data to fill beat 0 sent                      18.0        29.0
+fill beat 0 sent to taken by the FAU                     3.6         4.0
+taken by the FAU to CompAck at the home                  12.8        12.7
+CompAck to the end of the transaction                    8.4         13.3
+request accepted to fill beat 0 sent                     87.6        83.2
+worst request accepted to fill beat 0 sent               202         207
+operations per cycle                                     0.418       0.453
+=======================================================  ==========  ==========
 
-==============================================  ============================
-Resource                                        Use over the window
-==============================================  ============================
-general entries                                 41.8 of 44 busy, all busy in
-                                                27% of the cycles, 92.0
-                                                cycles from lookup to end
-write-back entries                              9.3 of 12 busy
-eviction entries                                0.0 of 8 busy
-FAU trackers                                    37.6 of 48 busy, 96.3 cycles
-                                                each
-fill channel                                    valid in 92.1%, a beat taken
-                                                in 78.4% of the cycles
-memory read channel                             valid in 38.9%
-memory write channel                            valid in 78.6%
-snoop filter lookup port                        valid in 98.1%, refused in
-                                                19.9% of the cycles
-snoop filter update port                        valid in 78.4%
-write-back channel                              refused in 15.8% of the
-                                                cycles, nearly all by the
-                                                limit of two write-backs on
-                                                their way to the table
-==============================================  ============================
+==============================================  ==============  ==============
+Resource, share of the cycles                   before          current
+==============================================  ==============  ==============
+general entries busy                            41.8 of 44      45.6 of 48
+general entries all busy                        27%             26%
+general entry, lookup to end                    92.0            106.4
+write-back entries busy                         9.3 of 12       8.7 of 12
+eviction entries busy                           0.0 of 8        0.0 of 4
+FAU trackers busy                               37.6 of 48      38.8 of 48
+FAU tracker lifetime                            96.3            92.1
+fill channel valid                              92.1%           99.4%
+fill beat taken                                 78.4%           84.6%
+memory read channel valid                       38.9%           42.0%
+memory write channel valid                      78.6%           84.6%
+snoop filter lookup port valid                  98.1%           87.6%
+lookup refused                                  19.9%           3.3%
+snoop filter update port valid                  78.4%           99.2%
+update refused                                  0               14.7%
+write-back channel refused                      15.8%           9.7%
+==============================================  ==============  ==============
 
-The lookup port carries a request lookup and a write-back pool lookup for
-every line, 0.78 lookups a cycle, and loses another 0.2 of its cycles to
-updates that take the bank of the lookup waiting in L0. Entries therefore
-wait 13.7 cycles for the port after their allocation. The write-back pool
-fills behind the same port, so write-back headers wait in the data path and
-the write-back channel refuses the FAU's victims. A fill is refused at the
-FAU's full fill queue in 13.7% of the cycles, and fills wait 18 cycles after
-their data has arrived.
+Before the change the lookup port carried a request lookup and a write-back
+pool lookup for every line, 0.78 lookups a cycle, and lost another 0.2 of its
+cycles to updates that took the bank of the lookup waiting in L0. Entries
+waited 13.7 cycles for the port after their allocation, and the write-back
+pool filled behind the same port, so write-back headers waited in the data
+path and the write-back channel refused the FAU's victims. A refused
+write-back is nearly always held by the limit of two write-backs on their way
+to the line table. Now an update gives way once to the lookup of its bank,
+and four eviction entries went to the general pool, which lets the FAU run at
+0.45. The cycles have moved to the fill channel, whose beats are refused by
+the FAU's full fill queue in 15% of the cycles, and to the update port, where
+a transaction waits for its update after the CompAck.

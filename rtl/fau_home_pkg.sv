@@ -20,9 +20,9 @@ package fau_home_pkg;
   parameter int unsigned HOME_WRITES = 8;
 `else
   parameter int unsigned HOME_REQS = 128;
-  parameter int unsigned HOME_LTE_GEN = 44;
+  parameter int unsigned HOME_LTE_GEN = 48;
   parameter int unsigned HOME_LTE_WB = 12;
-  parameter int unsigned HOME_LTE_EVICT = 8;
+  parameter int unsigned HOME_LTE_EVICT = 4;
   parameter int unsigned HOME_SF_SETS = 512;
   parameter int unsigned HOME_WBUF_LINES = 16;
   parameter int unsigned HOME_WRITES = 32;

@@ -56,6 +56,9 @@ module fau_home_sf
   logic                                                                      park_issue_alloc;
   logic                                                                      park_issue_waiter;
   logic            [HOME_SF_BANKS-1:0]                                       update_bank_busy;
+  logic                                                                      update_yield;
+  logic                                                                      update_held_q;
+  logic            [  HOME_BANK_W-1:0]                                       l0_bank;
   logic                                                                      issue_valid;
   logic            [   HOME_LTE_W-1:0]                                       issue_lte;
   logic            [  HOME_LINE_W-1:0]                                       issue_line;
@@ -195,8 +198,18 @@ module fau_home_sf
   assign sf_regs_init_done = init_done_q;
 
   // updates take their bank ahead of everything else
-  assign sf_table_update_ready = init_done_q;
-  assign update_take = table_sf_update_valid && init_done_q;
+  // A write to the bank of the lookup waiting in L0 waits one cycle, once, because the lookup
+  // port carries two lookups for every line of the FAU and lost a fifth of its cycles to updates.
+  assign update_yield = table_sf_update.write && l0_valid_q && !update_held_q &&
+      (update_bank == l0_bank);
+  assign sf_table_update_ready = init_done_q && !update_yield;
+  assign update_take = table_sf_update_valid && sf_table_update_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) update_held_q <= 1'b0;
+    else update_held_q <= table_sf_update_valid && init_done_q && update_yield;
+  end
+
   assign update_write = update_take && table_sf_update.write;
   assign update_release = update_take && table_sf_update.release_claim;
   assign update_set = home_set(table_sf_update.line);
@@ -209,6 +222,7 @@ module fau_home_sf
   // on an idle filter
   assign l0_issue = l0_valid_q && !park_issue_valid && !update_bank_busy[home_bank(l0_q.line)];
   assign lookup_bank = home_bank(table_sf_lookup.line);
+  assign l0_bank = home_bank(l0_q.line);
   assign l0_direct = table_sf_lookup_valid && init_done_q && !l0_valid_q && !park_issue_valid &&
       !update_bank_busy[lookup_bank];
   assign sf_table_lookup_ready = init_done_q && (!l0_valid_q || l0_issue);

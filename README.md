@@ -350,7 +350,7 @@ the agents' states, every fill checked, every request answered once).
 | Home reset with every agent, `home_ready` 136 cycles after the release | `reset_home_mid_traffic`, `reset_first_cycle`, `line_zero_after_reset` |
 | Protocol errors logged (eight entries, lost count, interrupt), the message dropped | `err_opcode`, `err_not_ready`, `err_ack`, `err_wb_owner`, `err_wb_beat`, `err_snp_id`, `err_snp_agent`, `err_snp_beat`, `err_log_overflow`, `err_log_same_cycle`, `err_lost_saturates` |
 | APB4 register file with counters, described for software in `sw/fau_home_regs.h` | `regs_reset_values`, `regs_access`, `regs_counters` |
-| The FAU's RTL plugged in as agent 0 with its own reference model, beside other agents | `plug_directed_amoadd`, `plug_rand_atomics`, `plug_shared_readers`, `plug_idle_fill_latency` (`dv/tests/cases/home_fau.list`) |
+| The FAU's RTL plugged in as agent 0 with its own reference model, beside other agents, and a monitor of where its misses spend their cycles | `plug_directed_amoadd`, `plug_rand_atomics`, `plug_shared_readers`, `plug_idle_fill_latency`, `plug_perf_random_lines` (`dv/tests/cases/home_fau.list`) |
 
 Bound checkers in `rtl/chk/fau_home_*` run in every test: one per unit and
 `fau_home_top_chk` on every port of the block. Seven SymbiYosys proofs at the
@@ -366,7 +366,7 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | uniform random requests over 8,192 lines from 64 agents, 40-cycle memory, grants per cycle | at least 0.45 | 0.477 | `make test` (perf_random_grants) |
 | first fill beat of a request for an unheld line, idle home, cycles after acceptance | at most 52 (memory 40 plus 12) | 52, and 52 with the FAU as requester | `make test` (perf_first_fill, plug_idle_fill_latency) |
 | 64 agents asking for ownership of one line | served in arrival order | in arrival order, 38.9 cycles per grant | `make test` (one_line_64_agents) |
-| FAU random lines through the home, ops per cycle | at least 0.45 | 0.418 (missed after two attempts, see Known issues) | `make test` (plug_perf_random_lines, known list) |
+| FAU random lines through the home, ops per cycle | at least 0.45 | 0.453 (seed 1, and 0.456 and 0.450 on seeds 2 and 3 outside the list) | `make test` (plug_perf_random_lines) |
 | home node tests | all pass | 103 passed, 0 failed (12 snoop filter unit, 81 top-level, 10 with the FAU plugged in), and 1 known-issue case failing | `make test` |
 | RTL line coverage | at least 90% | 98.3% (346 of 352) | `make coverage` |
 | RTL branch coverage | at least 90% | 98.2% (721 of 734) | `make coverage` |
@@ -395,17 +395,15 @@ Macros count as cells.
 
 ### Known issues
 
-- The FAU's random-lines target does not hold through the home node: 0.418
-  ops per cycle against at least 0.45 (`plug_perf_random_lines`, in
-  `dv/tests/cases/home_fau_known.list`). Each of the FAU's misses holds a
-  general line table entry for about 104 cycles, half of it the memory read,
-  and 44 entries over 104 cycles give about 0.42 lines per cycle. Two
-  attempts in the line table were measured and not kept: ending a
-  transaction in its CompAck's cycle and freeing its entry when its update is
-  taken gave 0.417, and serving request lookups ahead of write-back lookups on
-  top of that gave 0.424 but failed `reset_agent_mid_traffic` on two seeds.
-  In both, the cycles saved before the memory read were spent waiting for
-  the fill, whose sender and the FAU's fill channel were not measured.
+- The FAU's random-lines target holds through the home node with little
+  margin: 0.453 ops per cycle on the listed seed of `plug_perf_random_lines`,
+  0.456 and 0.450 on seeds 2 and 3. Its cycle split
+  (`doc/home_architecture.rst`, Miss latency under load) shows the next
+  limits: the fill channel is valid in 99% of the cycles and 15% of its beats
+  are refused by the FAU's full fill queue, the snoop filter's update port is
+  valid in 99% of the cycles, and the write-back channel is still refused in
+  10% of the cycles by the limit of two write-backs on their way to the line
+  table.
 - The home node does not yet meet 400 MHz before placement. The last whole
   `make synth-home` (-1,915.9 ps) predates the cuts at the unit boundaries:
   every ready of the agent channels now comes from a flop, the write-back
