@@ -367,7 +367,7 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | first fill beat of a request for an unheld line, idle home, cycles after acceptance | at most 52 (memory 40 plus 12) | 52, and 52 with the FAU as requester | `make test` (perf_first_fill, plug_idle_fill_latency) |
 | 64 agents asking for ownership of one line | served in arrival order | in arrival order, 38.9 cycles per grant | `make test` (one_line_64_agents) |
 | FAU random lines through the home, ops per cycle | at least 0.45 | 0.453 (seed 1, and 0.456 and 0.450 on seeds 2 and 3 outside the list) | `make test` (plug_perf_random_lines) |
-| home node tests | all pass | 103 passed, 0 failed (12 snoop filter unit, 81 top-level, 10 with the FAU plugged in), and 1 known-issue case failing | `make test` |
+| home node tests | all pass | 104 passed, 0 failed (12 snoop filter unit, 81 top-level, 11 with the FAU plugged in) | `make test` |
 | RTL line coverage | at least 90% | 98.3% (346 of 352) | `make coverage` |
 | RTL branch coverage | at least 90% | 98.2% (721 of 734) | `make coverage` |
 | cover points of the test plan | every point reached or excluded with a reason | 52 of 53 reached, `reset_owner_before_snoop` not reached (see Known issues) | `make coverage` |
