@@ -425,7 +425,7 @@ pool filled behind the same port, so write-back headers waited in the data
 path and the write-back channel refused the FAU's victims. A refused
 write-back is nearly always held by the limit of two write-backs on their way
 to the line table. Now an update gives way once to the lookup of its bank,
-and four eviction entries went to the general pool, which lets the FAU run at
-0.45. The cycles have moved to the fill channel, whose beats are refused by
+and four eviction entries went to the general pool, which lifts the FAU to
+0.453 on seed 1 (0.447 to 0.456 on seeds 2 to 7). The cycles have moved to the fill channel, whose beats are refused by
 the FAU's full fill queue in 15% of the cycles, and to the update port, where
 a transaction waits for its update after the CompAck.

@@ -366,8 +366,8 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | uniform random requests over 8,192 lines from 64 agents, 40-cycle memory, grants per cycle | at least 0.45 | 0.477 | `make test` (perf_random_grants) |
 | first fill beat of a request for an unheld line, idle home, cycles after acceptance | at most 52 (memory 40 plus 12) | 52, and 52 with the FAU as requester | `make test` (perf_first_fill, plug_idle_fill_latency) |
 | 64 agents asking for ownership of one line | served in arrival order | in arrival order, 38.9 cycles per grant | `make test` (one_line_64_agents) |
-| FAU random lines through the home, ops per cycle | at least 0.45 | 0.453 (seed 1, and 0.456 and 0.450 on seeds 2 and 3 outside the list) | `make test` (plug_perf_random_lines) |
-| home node tests | all pass | 104 passed, 0 failed (12 snoop filter unit, 81 top-level, 11 with the FAU plugged in) | `make test` |
+| FAU random lines through the home, ops per cycle | at least 0.45 | 0.453 on the listed seed, 0.447 and 0.449 on seeds 4 and 5 (missed, see Known issues) | `make test` (plug_perf_random_lines) |
+| home node tests | all pass | 104 passed, 0 failed (12 snoop filter unit, 81 top-level, 11 with the FAU plugged in), and 2 known-issue cases failing | `make test` |
 | RTL line coverage | at least 90% | 98.3% (346 of 352) | `make coverage` |
 | RTL branch coverage | at least 90% | 98.2% (721 of 734) | `make coverage` |
 | cover points of the test plan | every point reached or excluded with a reason | 52 of 53 reached, `reset_owner_before_snoop` not reached (see Known issues) | `make coverage` |
@@ -395,15 +395,21 @@ Macros count as cells.
 
 ### Known issues
 
-- The FAU's random-lines target holds through the home node with little
-  margin: 0.453 ops per cycle on the listed seed of `plug_perf_random_lines`,
-  0.456 and 0.450 on seeds 2 and 3. Its cycle split
+- The FAU's random-lines target through the home node holds on some seeds
+  only. `plug_perf_random_lines` gives 0.453 ops per cycle on its listed
+  seed 1, 0.456, 0.450, 0.453 and 0.451 on seeds 2, 3, 6 and 7, but 0.447 and
+  0.449 on seeds 4 and 5, which are listed in
+  `dv/tests/cases/home_fau_known.list`. Its cycle split
   (`doc/home_architecture.rst`, Miss latency under load) shows the next
   limits: the fill channel is valid in 99% of the cycles and 15% of its beats
   are refused by the FAU's full fill queue, the snoop filter's update port is
   valid in 99% of the cycles, and the write-back channel is still refused in
   10% of the cycles by the limit of two write-backs on their way to the line
-  table.
+  table. Two changes before the current one were measured and not kept:
+  ending a transaction in its CompAck's cycle and freeing its entry when its
+  update is taken gave 0.417, and serving request lookups ahead of
+  write-back lookups on top of that gave 0.424 but failed
+  `reset_agent_mid_traffic` on two seeds.
 - The home node does not yet meet 400 MHz before placement. The last whole
   `make synth-home` (-1,915.9 ps) predates the cuts at the unit boundaries:
   every ready of the agent channels now comes from a flop, the write-back
