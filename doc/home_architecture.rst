@@ -220,16 +220,17 @@ arrays are one-port, so a bank does either a read or a write in a cycle.
 Clearing after reset and the sweep use the same banks at the lowest
 priority.
 
-====  =========  ======================================================================
-Stage Name       Work
-====  =========  ======================================================================
-L0    accept     lookup enters the input register, bank arbitration: update first,
-                 then a replayed or woken lookup, then a new lookup, then the sweep
-L1    read       read tag, state and vector of the eight ways of the set
-L2    compare    tag compare, claim check, way choice, claim write, pseudo-LRU update,
-                 hazard check against writes to the set since L1
-L3    result     ``sf_table_result`` with the chosen way's entry and the victim line
-====  =========  ======================================================================
+=====  =========  ======================================================================
+Stage  Name       Work
+=====  =========  ======================================================================
+L0     accept     lookup enters the input register, bank arbitration: update first
+                  (refused once for the lookup in L0), then a replayed or woken
+                  lookup, then a new lookup, then the sweep
+L1     read       read tag, state and vector of the eight ways of the set
+L2     compare    tag compare, claim check, way choice, claim write, pseudo-LRU update,
+                  hazard check against writes to the set since L1
+L3     result     ``sf_table_result`` with the chosen way's entry and the victim line
+=====  =========  ======================================================================
 
 A lookup that arrives with the input register empty and its bank free skips
 the register and is read in its arrival cycle. A lookup that meets a busy bank
