@@ -31,8 +31,8 @@ Sizes
 Item                              Size           Implemented as
 ================================  =============  ===============================================
 request buffer                    128            flops in ingress, links in the line table
-line table                        64 entries     flops: 0 to 43 general, 44 to 55 write-back
-                                                 pool, 56 to 63 eviction pool
+line table                        64 entries     flops: 0 to 47 general, 48 to 59 write-back
+                                                 pool, 60 to 63 eviction pool
 snoop filter                      512 x 8 ways   per bank and way one ``fau_ram_1p`` of 128
                                                  rows of tag and state and one of 128 rows of
                                                  presence vector (``fakeram7_128x64``), four
@@ -245,20 +245,25 @@ arrays are one-port, so a bank does either a read or a write in a cycle.
 Clearing after reset and the sweep use the same banks at the lowest
 priority.
 
-====  =========  ======================================================================
-Stage Name       Work
-====  =========  ======================================================================
-L0    accept     lookup enters the input register, bank arbitration: update first,
-                 then a replayed or woken lookup, then a new lookup, then the sweep
-L1    read       read tag, state and vector of the eight ways of the set
-L2    compare    tag compare, claim check, way choice, claim write, pseudo-LRU update,
-                 hazard check against writes to the set since L1
-L3    result     ``sf_table_result`` with the chosen way's entry and the victim line
-====  =========  ======================================================================
+=====  =========  ======================================================================
+Stage  Name       Work
+=====  =========  ======================================================================
+L0     accept     lookup enters the input register, bank arbitration: update first
+                  (refused once for the lookup in L0), then a replayed or woken
+                  lookup, then a new lookup, then the sweep
+L1     read       read tag, state and vector of the eight ways of the set
+L2     compare    tag compare, claim check, way choice, claim write, pseudo-LRU update,
+                  hazard check against writes to the set since L1
+L3     result     ``sf_table_result`` with the chosen way's entry and the victim line
+=====  =========  ======================================================================
 
 A lookup that arrives with the input register empty and its bank free skips
 the register and is read in its arrival cycle. A lookup that meets a busy bank
-stays in L0 for another cycle. An update
+stays in L0 for another cycle. An update that would write the bank of the
+lookup waiting in the input register is refused for one cycle
+(``sf_table_update_ready`` low) and then wins, so the lookup waits at most one
+update. The lookup port carries a request lookup and a write-back pool lookup
+for every line of the FAU and is the busier of the two ports. An update
 writes the tag and state macro and the vector macro of its way only, so no
 read-modify-write is needed.
 
@@ -386,3 +391,67 @@ Cycle  Step
 51     beat 0 captured, beat 1 read
 52     fill beat 0 on the fill channel
 =====  ==================================================================
+
+Miss latency under load
+-----------------------
+
+With the FAU plugged in as agent 0 and nearly every operation a miss, each
+miss also brings a write-back of the FAU's victim, so the home serves two
+lookups, two updates, a memory read and a memory write per line. The
+testbench's monitor ``fau_home_plug_perf`` follows every ReadOwn of the FAU
+from response 2,000 to the last of the 12,000 responses of
+``plug_perf_random_lines`` and prints the split below (``make test``,
+``plug_perf_random_lines``, seed 1, 40-cycle memory). The first column was
+measured with 44 general, 12 write-back and 8 eviction entries and updates
+always ahead of lookups, the second on the current design. The figures are
+averages in cycles.
+
+=======================================================  ==========  ==========
+Step                                                     before      current
+=======================================================  ==========  ==========
+request accepted to general entry allocated              6.7         6.3
+entry allocated to lookup issued                         13.7        0.4
+lookup issued to memory read issued                      6.3         6.0
+memory read issued to first read data                    43.0        41.4
+first read data to fill beat 0 sent                      18.0        29.0
+fill beat 0 sent to taken by the FAU                     3.6         4.0
+taken by the FAU to CompAck at the home                  12.8        12.7
+CompAck to the end of the transaction                    8.4         13.3
+request accepted to fill beat 0 sent                     87.6        83.2
+worst request accepted to fill beat 0 sent               202         207
+operations per cycle                                     0.418       0.453
+=======================================================  ==========  ==========
+
+==============================================  ==============  ==============
+Resource, share of the cycles                   before          current
+==============================================  ==============  ==============
+general entries busy                            41.8 of 44      45.6 of 48
+general entries all busy                        27%             26%
+general entry, lookup to end                    92.0            106.4
+write-back entries busy                         9.3 of 12       8.7 of 12
+eviction entries busy                           0.0 of 8        0.0 of 4
+FAU trackers busy                               37.6 of 48      38.8 of 48
+FAU tracker lifetime                            96.3            92.1
+fill channel valid                              92.1%           99.4%
+fill beat taken                                 78.4%           84.6%
+memory read channel valid                       38.9%           42.0%
+memory write channel valid                      78.6%           84.6%
+snoop filter lookup port valid                  98.1%           87.6%
+lookup refused                                  19.9%           3.3%
+snoop filter update port valid                  78.4%           99.2%
+update refused                                  0               14.7%
+write-back channel refused                      15.8%           9.7%
+==============================================  ==============  ==============
+
+Before the change the lookup port carried a request lookup and a write-back
+pool lookup for every line, 0.78 lookups a cycle, and lost another 0.2 of its
+cycles to updates that took the bank of the lookup waiting in L0. Entries
+waited 13.7 cycles for the port after their allocation, and the write-back
+pool filled behind the same port, so write-back headers waited in the data
+path and the write-back channel refused the FAU's victims. A refused
+write-back is nearly always held by the limit of two write-backs on their way
+to the line table. Now an update gives way once to the lookup of its bank,
+and four eviction entries went to the general pool, which lifts the FAU to
+0.453 on seed 1 (0.447 to 0.456 on seeds 2 to 7). The cycles have moved to the fill channel, whose beats are refused by
+the FAU's full fill queue in 15% of the cycles, and to the update port, where
+a transaction waits for its update after the CompAck.
