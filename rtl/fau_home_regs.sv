@@ -176,16 +176,22 @@ module fau_home_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prdata_q  <= '0;
-      pslverr_q <= 1'b0;
+      prdata_q <= '0;
     end else if (apb_home_psel && !complete) begin
-      prdata_q  <= (apb_home_pwrite || access_err || !addr_readable) ? '0 : read_value;
-      pslverr_q <= access_err;
+      prdata_q <= (apb_home_pwrite || access_err || !addr_readable) ? '0 : read_value;
     end
   end
 
+  // PSLVERR comes from its flop alone, set from the setup phase until the access completes,
+  // because gating it with PENABLE at the port leaves too little of the cycle to the requester
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pslverr_q <= 1'b0;
+    else if (!apb_home_psel || complete) pslverr_q <= 1'b0;
+    else pslverr_q <= access_err;
+  end
+
   assign home_apb_prdata  = prdata_q;
-  assign home_apb_pslverr = pslverr_q && access;
+  assign home_apb_pslverr = pslverr_q;
 
   // writes
   assign wr_fire          = complete && apb_home_pwrite && !access_err;
