@@ -55,6 +55,11 @@ module fau_home_sf
   logic            [  HOME_LINE_W-1:0]                                       park_issue_line;
   logic                                                                      park_issue_alloc;
   logic                                                                      park_issue_waiter;
+  logic                                                                      park_valid_q;
+  home_sf_lookup_t                                                           park_q;
+  logic                                                                      park_waiter_q;
+  logic                                                                      park_go;
+  logic            [HOME_SF_BANKS-1:0]                                       park_blocked;
   logic            [HOME_SF_BANKS-1:0]                                       update_bank_busy;
   logic                                                                      issue_valid;
   logic            [   HOME_LTE_W-1:0]                                       issue_lte;
@@ -204,12 +209,33 @@ module fau_home_sf
   assign update_bank = update_fields.bank;
   assign update_bank_busy = update_write ? (HOME_SF_BANKS'(1) << update_bank) : '0;
 
+  // parked lookup register
+  // The waiting list's pick is registered before it reaches the banks, because its arbiter and
+  // line select leave no time for the bank ports and the compare stage in the same cycle.
+  assign park_go = park_valid_q && !update_bank_busy[home_bank(park_q.line)];
+  assign park_blocked = (park_valid_q && !park_go) ? '1 : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) park_valid_q <= 1'b0;
+    else if (park_issue_valid) park_valid_q <= 1'b1;
+    else if (park_go) park_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (park_issue_valid) begin
+      park_q.lte    <= park_issue_lte;
+      park_q.line   <= park_issue_line;
+      park_q.alloc  <= park_issue_alloc;
+      park_waiter_q <= park_issue_waiter;
+    end
+  end
+
   // accept stage
   // an arriving lookup skips the empty input register when its bank is free, to save a cycle
   // on an idle filter
-  assign l0_issue = l0_valid_q && !park_issue_valid && !update_bank_busy[home_bank(l0_q.line)];
+  assign l0_issue = l0_valid_q && !park_go && !update_bank_busy[home_bank(l0_q.line)];
   assign lookup_bank = home_bank(table_sf_lookup.line);
-  assign l0_direct = table_sf_lookup_valid && init_done_q && !l0_valid_q && !park_issue_valid &&
+  assign l0_direct = table_sf_lookup_valid && init_done_q && !l0_valid_q && !park_go &&
       !update_bank_busy[lookup_bank];
   assign sf_table_lookup_ready = init_done_q && (!l0_valid_q || l0_issue);
   assign lookup_take = table_sf_lookup_valid && sf_table_lookup_ready;
@@ -225,14 +251,14 @@ module fau_home_sf
   end
 
   always_comb begin
-    issue_valid = park_issue_valid || l0_issue || l0_direct;
+    issue_valid = park_go || l0_issue || l0_direct;
     issue_lte   = table_sf_lookup.lte;
     issue_line  = table_sf_lookup.line;
     issue_alloc = table_sf_lookup.alloc;
-    if (park_issue_valid) begin
-      issue_lte   = park_issue_lte;
-      issue_line  = park_issue_line;
-      issue_alloc = park_issue_alloc;
+    if (park_go) begin
+      issue_lte   = park_q.lte;
+      issue_line  = park_q.line;
+      issue_alloc = park_q.alloc;
     end else if (l0_valid_q) begin
       issue_lte   = l0_q.lte;
       issue_line  = l0_q.line;
@@ -240,7 +266,7 @@ module fau_home_sf
     end
   end
 
-  assign issue_waiter = park_issue_valid && park_issue_waiter;
+  assign issue_waiter = park_go && park_waiter_q;
   assign issue_fields = home_set(issue_line);
   assign issue_bank   = issue_fields.bank;
 
@@ -435,7 +461,7 @@ module fau_home_sf
   fau_home_sf_wait u_wait (
       .clk            (clk),
       .rst_n          (rst_n),
-      .bank_busy      (update_bank_busy),
+      .bank_busy      (park_blocked),
       .issue_valid    (park_issue_valid),
       .issue_lte      (park_issue_lte),
       .issue_line     (park_issue_line),

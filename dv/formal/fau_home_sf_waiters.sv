@@ -42,6 +42,7 @@ module fau_home_sf_waiters
     for (int e = 0; e < HOME_LTE; e++) begin
       places[e] = 3'(u_env.u_dut.l0_valid_q && (u_env.u_dut.l0_q.lte == HOME_LTE_W'(e)))
           + 3'(u_env.u_dut.l1_valid_q && (u_env.u_dut.l1_lte_q == HOME_LTE_W'(e)))
+          + 3'(u_env.u_dut.park_valid_q && (u_env.u_dut.park_q.lte == HOME_LTE_W'(e)))
           + 3'(u_env.u_dut.l2_valid_q && (u_env.u_dut.l2_lte_q == HOME_LTE_W'(e)))
           + 3'(u_env.result_final && (result.lte == HOME_LTE_W'(e)))
           + 3'(u_env.u_dut.u_wait.valid_q[e] && !u_env.u_dut.u_wait.busy_q[e]);
@@ -69,6 +70,11 @@ module fau_home_sf_waiters
         assert (u_env.u_dut.l0_q.alloc == u_env.alloc_q[u_env.u_dut.l0_q.lte]);
         assert (!u_env.joined_q[u_env.u_dut.l0_q.lte]);
       end
+      if (u_env.u_dut.park_valid_q) begin
+        assert (u_env.u_dut.park_q.line == u_env.line_q[u_env.u_dut.park_q.lte]);
+        assert (u_env.u_dut.park_q.alloc == u_env.alloc_q[u_env.u_dut.park_q.lte]);
+        assert (u_env.u_dut.park_waiter_q == u_env.u_dut.u_wait.busy_q[u_env.u_dut.park_q.lte]);
+      end
       if (u_env.u_dut.l1_valid_q) begin
         assert (u_env.u_dut.l1_line_q == u_env.line_q[u_env.u_dut.l1_lte_q]);
         assert (u_env.u_dut.l1_alloc_q == u_env.alloc_q[u_env.u_dut.l1_lte_q]);
@@ -89,7 +95,8 @@ module fau_home_sf_waiters
         end
         if (u_env.u_dut.u_wait.busy_q[e]) begin
           assert (u_env.u_dut.u_wait.valid_q[e] && u_env.u_dut.u_wait.wait_q[e]);
-          assert ((u_env.u_dut.l1_valid_q && (u_env.u_dut.l1_lte_q == HOME_LTE_W'(e))) ||
+          assert ((u_env.u_dut.park_valid_q && (u_env.u_dut.park_q.lte == HOME_LTE_W'(e))) ||
+                  (u_env.u_dut.l1_valid_q && (u_env.u_dut.l1_lte_q == HOME_LTE_W'(e))) ||
                   (u_env.u_dut.l2_valid_q && (u_env.u_dut.l2_lte_q == HOME_LTE_W'(e))));
         end
         if (u_env.u_dut.u_wait.wait_q[e]) begin

@@ -42,6 +42,8 @@ module fau_home_sf_chk
     input logic                   [  HOME_LTE_W-1:0]                  l0_lte,
     input logic                                                       l1_valid_q,
     input logic                   [  HOME_LTE_W-1:0]                  l1_lte,
+    input logic                                                       park_valid_q,
+    input logic                   [  HOME_LTE_W-1:0]                  park_lte,
     input logic                   [    HOME_LTE-1:0]                  wait_valid,
     input logic                   [    HOME_LTE-1:0]                  wait_busy,
     input logic                   [    HOME_LTE-1:0]                  wait_waiter,
@@ -195,6 +197,7 @@ module fau_home_sf_chk
     for (int e = 0; e < HOME_LTE; e++) begin
       places[e] = 3'(l0_valid_q && (l0_lte == HOME_LTE_W'(e))) +
           3'(l1_valid_q && (l1_lte == HOME_LTE_W'(e))) +
+          3'(park_valid_q && (park_lte == HOME_LTE_W'(e))) +
           3'(l2_valid_q && (l2_lte == HOME_LTE_W'(e))) +
           3'(result_final && (sf_table_result.lte == HOME_LTE_W'(e))) +
           3'(wait_valid[e] && !wait_busy[e]);
@@ -269,6 +272,8 @@ bind fau_home_sf fau_home_sf_chk u_fau_home_sf_chk (
     .l0_lte                     (l0_q.lte),
     .l1_valid_q                 (l1_valid_q),
     .l1_lte                     (l1_lte_q),
+    .park_valid_q               (park_valid_q),
+    .park_lte                   (park_q.lte),
     .wait_valid                 (u_wait.valid_q),
     .wait_busy                  (u_wait.busy_q),
     .wait_waiter                (u_wait.wait_q),
