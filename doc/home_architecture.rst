@@ -252,7 +252,11 @@ way is chosen, else the pseudo-LRU victim among valid unclaimed ways, else
 none. A lookup that finds no way, or finds an older waiter for its set, joins
 the waiting list (entry, set, age). When an update or claim release frees a
 way of a set, the oldest waiter of that set is woken and looked up again with
-priority, so later lookups cannot take the way first.
+priority, so later lookups cannot take the way first. A replayed or woken
+lookup is picked from the waiting list into a register one cycle before it
+is issued, and it waits there while an update holds its bank. The pick and
+its line select would otherwise run into the bank ports and the compare stage
+in the same cycle.
 
 Sweep. While ``table_sf_sweep_mask`` is not zero and no sweep runs, the sweep
 latches the mask and walks every set of every bank: read, clear the masked
