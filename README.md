@@ -411,13 +411,19 @@ Macros count as cells.
   every ready of the agent channels now comes from a flop, the write-back
   headers are queued in the data path and the fill and snoop senders register
   the agent ready, and the data path synthesized alone has at least +407 ps
-  on its paths to the fill port. A run of `make synth-home` on the cut RTL was
-  started and had not finished when this release was made. Paths that the
-  earlier run also showed and that the cuts do not touch are expected to
-  remain: the line table's write-back CAM match (-867.1 ps) and its header
-  stage into the transactions (-458 to -368 ps), the line table's update into
-  the snoop filter (-644.7 ps, mostly inside the snoop filter), and the
-  register file's `pslverr` from `penable` (-127.1 ps).
+  on its paths to the fill port. A run of `make synth-home` on the cut RTL,
+  before the two changes below, was started and was still mapping the line
+  table after more than 90 minutes when this release was made, so it gave no
+  timing report. Paths that the earlier run also showed and that the cuts do
+  not touch are expected to remain in the line table: its write-back CAM
+  match (-867.1 ps) and its header stage into the transactions (-458 to -368
+  ps). Two paths of the earlier run have been changed in the RTL since and
+  are not measured. The register file's `pslverr` (-127.1 ps from `penable`)
+  now comes from a flop alone. The snoop filter now registers the lookup that
+  its waiting list picks before issuing it, so no path from the line table's
+  update (-644.7 ps, mostly inside the snoop filter) passes through the
+  waiting list's arbiter and line select to the bank ports, the sweep and the
+  compare stage in one cycle.
 - Two agent reset corners are known from reading the RTL and have no test.
   If another agent's write-back header for the same line waits in the line
   table's header stage while a reset requester's transaction waits for the
