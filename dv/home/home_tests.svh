@@ -67,6 +67,7 @@ class home_tests;
       "evict_pool_empty":             evict_pool_empty();
       "write_buffer_full":            write_buffer_full();
       "wb_then_reread":               wb_then_reread();
+      "reread_behind_write":          reread_behind_write();
       "fill_pair_one_agent":          fill_pair_one_agent();
       "one_line_64_agents":           one_line_64_agents();
       "perf_random_grants":           perf_random_grants();
@@ -610,6 +611,56 @@ class home_tests;
     env.cycles(20);
     for (int i = 0; i < count; i++) r.push_back(env.agents[32 + i % 32].request(BASE + 42'h5000 + line_t'(i), HOME_OP_READ_SHARED));
     foreach (r[i]) env.wait_filled(r[i], 5000);
+    env.mem.set_latency(env.mem.read_latency(), 40);
+    env.drain();
+  endtask
+
+  // a read of a line waits for the write of that line, first while the memory refuses the
+  // write, then while the memory holds it without a response, then with the request sent in
+  // the write-back's cycle
+  task reread_behind_write();
+    line_t held_back = BASE + 42'h5100;
+    line_t in_flight = BASE + 42'h5101;
+    line_t same_cycle = BASE + 42'h5102;
+    home_request r;
+    longint wbs;
+    longint writes;
+    int write_cycles = 400;
+
+    own(1, held_back);
+    env.mem.set_latency(env.mem.read_latency(), write_cycles);
+    env.mem.set_ready(100, 0);
+    wbs = env.wbs;
+    void'(env.agents[1].evict(held_back));
+    for (int n = 0; n < 200 && env.wbs == wbs; n++) env.cycles(1);
+    if (env.wbs == wbs) home_report::error("the write-back was not taken");
+    env.cycles(40);
+    r = env.agents[2].request(held_back, HOME_OP_READ_SHARED);
+    env.cycles(200);
+    expect_waiting(r, "the write of its line has not reached memory");
+    env.mem.set_ready(100, 100);
+    env.wait_filled(r, 2 * write_cycles);
+    settle();
+    expect_memory(held_back, "after a read that waited for its write");
+
+    own(1, in_flight);
+    writes = env.mem.writes();
+    void'(env.agents[1].evict(in_flight));
+    for (int n = 0; n < 400 && env.mem.writes() == writes; n++) env.cycles(1);
+    if (env.mem.writes() == writes) home_report::error("the write of the write-back was not sent");
+    r = env.agents[3].request(in_flight, HOME_OP_READ_OWN);
+    env.cycles(write_cycles / 2);
+    expect_waiting(r, "the write of its line has no response");
+    env.wait_filled(r, 2 * write_cycles);
+    env.agents[3].write(in_flight);
+    settle();
+
+    own(1, same_cycle);
+    void'(env.agents[1].evict(same_cycle));
+    r = env.agents[2].request(same_cycle, HOME_OP_READ_OWN);
+    env.wait_filled(r, 2 * write_cycles);
+    settle();
+
     env.mem.set_latency(env.mem.read_latency(), 40);
     env.drain();
   endtask

@@ -345,7 +345,7 @@ the agents' states, every fill checked, every request answered once).
 | Write-backs that join a transaction, overtake their CompAck or take a write-back pool entry, with the recorded entry judging them | `wb_overtakes_compack`, `owner_rerequest_before_wb`, `owner_rerequest_behind`, `general_pool_full_wb`, `wb_pool_full`, `grant_owned_own_miss` |
 | Snoop engine: fan-out to every holder, one snoop per cycle, per-agent fabric readies, response checks and hit data capture | `readown_many_sharers`, `grant_owned_shared_hit_keep`, `snoop_full_queues`, `rand_64_agents` |
 | Data path: two-beat fills and write-backs, 16-line write buffer, fill buffer per line table entry, copy of hit data for memory | `write_buffer_full`, `clean_wb_after_forward`, `rand_mem_backpressure` |
-| Memory interface: 32 tracked writes, reads after every tracked write of their line, out-of-order read data | `wb_then_reread`, `perf_random_grants`, `rand_mem_backpressure` |
+| Memory interface: 32 tracked writes, reads after every tracked write of their line, out-of-order read data | `wb_then_reread`, `reread_behind_write`, `perf_random_grants`, `rand_mem_backpressure` |
 | Agent reset: queued requests completed without a fill, the reset requester's transaction completed, snoops counted as answered, fills withdrawn, the sweep | `reset_agent_mid_traffic`, `reset_queued_request`, `reset_queued_rerequest`, `reset_queued_victim`, `reset_requester_owner_wb`, `reset_owner_snoop_pending`, `reset_owner_wb_pending`, `reset_owner_at_lookup`, `reset_requester_fill_pending`, `reset_wb_before_compack`, `reset_after_wb`, `reset_half_wb`, `reset_first_cycle`, `plug_fau_reset` |
 | Home reset with every agent, `home_ready` 136 cycles after the release | `reset_home_mid_traffic`, `reset_first_cycle`, `line_zero_after_reset` |
 | Protocol errors logged (eight entries, lost count, interrupt), the message dropped | `err_opcode`, `err_not_ready`, `err_ack`, `err_wb_owner`, `err_wb_beat`, `err_snp_id`, `err_snp_agent`, `err_snp_beat`, `err_log_overflow`, `err_log_same_cycle`, `err_lost_saturates` |
