@@ -43,13 +43,15 @@ The figures are for the verifier's default thread count on an eight-core
 machine. They were measured with the commands above. ``make model`` runs the
 same commands.
 
-Two larger runs of the message model were made once and are not part of the
-shipped run. With four
-requests in all and no agent reset, every property holds with 567,831 states
-in 47 s, and only the two reset cover points are not reached. With four
-requests and one agent reset, about 3.8 million states were explored without
-a safety violation, but the liveness pass had not finished at five minutes
-and was stopped, so the shipped model keeps three requests.
+Larger runs of the message model were made once and are not part of the
+shipped run. Before the home's places and the second reset were added, four
+requests in all and no agent reset held every property with 567,831 states
+in 47 s, and four requests with one agent reset explored about 3.8 million
+states without a safety violation before the liveness pass was stopped at
+five minutes. With the places, two resets and three requests in all, about
+2.0 million states were explored in 12 minutes on two threads without a
+violation, and the run was stopped, so the shipped model has two requests in
+all.
 
 Message model
 -------------
@@ -59,8 +61,10 @@ second line to be requested evicts the first. Agent 0 behaves as Gersau-FAU:
 it sends only ReadOwn, treats every snoop as INVALIDATE and never keeps a
 copy. Agents 1 and 2 are cores that also send ReadShared, upgrade a SHARED
 copy with ReadOwn, drop SHARED copies silently and may keep a SHARED copy on
-a SHARE hit. An agent sends at most two requests and the agents three in all.
-At most one agent is reset, at any point of a run.
+a SHARE hit. The agents send two requests in all.
+Two agents can be reset, each at most once and at any point of a run, so the
+second reset can fall while the first agent is still out of reset or its
+sweep is still pending.
 
 Each agent has six ordered channels of two messages: request, fill, CompAck,
 write-back, snoop and snoop response. Channels are independent, so a
@@ -85,6 +89,34 @@ The home keeps, per line:
   kept a copy, the data for the fill, and a write-back of the requester that
   overtook its CompAck
 
+Between the agent ports and the line table the home holds what it has taken
+in places of one message each, shared by all agents. Every message passes the
+places of its kind in order, one step each, so messages of one kind keep
+their order and messages of different kinds can pass each other inside the
+home.
+
+=============  ====================================  ==========================================
+Place          Unit                                  Reset of the message's agent
+=============  ====================================  ==========================================
+request        ingress, request skid queue           withdrawn
+request        line table, request stage             withdrawn
+CompAck        ingress, CompAck queue                kept, the CompAck counts as taken
+CompAck        line table, CompAck stage             kept
+write-back     ingress, write-back beat queue        kept and judged like any other
+write-back     data path, header queue               kept and judged like any other
+write-back     line table, header stage              kept and judged like any other
+fill           data path, fill queue                 withdrawn
+=============  ====================================  ==========================================
+
+A write-back in these places holds a whole write-back, because beats are left
+out. While one of the agent's write-backs is in them, the sweep of the agent
+does not start, lookups still name the agent, and a transaction that recorded
+the agent as owner waits for its data. A snoop to an agent whose ready is low
+is not sent and counts as a miss. The line table holds a header in its stage
+while the line's transaction writes its entry (the drain, after its CompAck),
+except a reset requester's own header, which the drain takes and writes to
+memory if dirty.
+
 A transaction looks the line up and sends its snoops in the step in which it
 starts, and memory is read and written in one step. Every response and
 write-back is judged against the recorded entry. The new entry is written
@@ -95,7 +127,13 @@ eviction hands the way to the transaction that started it.
 
 Agent reset follows the section Agent reset of the interface specification.
 The ready bit falls, the fabric empties the agent's queues in both
-directions, and the home takes back what the agent held in the same step. A
+directions, and the home takes back what the agent held in the same step.
+What the home had already taken from the agent stays in its places, except
+requests and fills. A filled transaction of a reset requester ends without a
+CompAck once no write-back of the requester for the line is left in the
+places. A write-back that it took as overtaking the CompAck is then dropped,
+unless the CompAck was taken before the reset, in which case the CompAck
+still arrives and the write-back is written to memory if dirty. A
 sweep step follows, and ready rises only after it. Lookups in between treat
 the agent as holding nothing, and its requests wait until ready rises.
 
@@ -128,14 +166,25 @@ the agent as holding nothing, and its requests wait until ready rises.
        errors.
    * - progress
      - Every request is served, every reset agent comes back, and all
-       channels go quiet.
+       channels and places go quiet.
+
+Nothing that the home took from an agent whose ready stays high is dropped
+in the model, so the data and memory properties check that none of it is
+lost. A reset agent's updates still in the agent or the fabric are lost by
+the rules of the specification, and the reference value of the line falls
+back to memory then. A write-back or CompAck already taken by the home is
+not lost in this way, so dropping one shows up as a stale memory value.
 
 Cover points show that each crossing is reached: a write-back that reaches
 the home before the owner's snoop miss, an owner that asks again before its
 write-back arrives, an eviction waiting for a write-back, a SHARE hit whose
 owner keeps or drops its copy, a write-back that overtakes its CompAck, a
-reset requester whose transaction collects another agent's data, and a lookup
-during a sweep.
+reset requester whose transaction collects another agent's data, a lookup
+during a sweep, a reset agent's write-back waiting in the home, a second
+agent reset while the first is in progress, a CompAck taken before its
+agent's reset, a reset requester's write-back kept for such a CompAck, a
+reset requester's drain waiting for its own write-back, and a reset agent's
+request withdrawn from the home's places.
 
 Left out of the message model
 -----------------------------
@@ -149,8 +198,11 @@ Left out of the message model
   written in one step, so read-after-write order is not checked here.
 * A fill sent before the transaction holds its way. The model sends the fill
   only after the way is held.
-* Home reset, and a second reset of an agent.
-* Larger pools, queues of more than three requests, and the request channel
+* Home reset, a second reset of the same agent, and more than two resets.
+* More than one message in a place, and the snoop response queue of the
+  snoop engine. A snoop response in the fabric is dropped at its agent's
+  reset.
+* Larger pools, more than two requests in a run, and the request channel
   stalled by a full table.
 
 Pipeline model
@@ -291,8 +343,10 @@ Decisions
 
 Each of these is a choice that a model had to make where the Gersau-FAU
 home node interface specification or microarchitecture left the case open or,
-for decisions 1, 2 and 10, where its first text failed. Each is part of the
-design.
+for decisions 1, 2, 10 and 11, where its first text failed. Each is part of
+the design, except that ingress still drops a CompAck of decision 11 that
+waits in its CompAck queue when the agent's ready falls (see the README,
+Known issues).
 
 #. An owner's data that reaches the home by a snoop hit or a dirty
    write-back is written to memory, also when ownership passes to the
@@ -309,8 +363,9 @@ design.
 #. A reset owner that kept a SHARED copy after a SHARE hit is not recorded as
    a sharer.
 #. A write-back of a reset requester that overtook its CompAck is dropped
-   with the requester's other updates. Memory keeps the data the requester
-   was filled with.
+   with the requester's other updates, unless the home took the CompAck
+   before the reset. Memory then keeps the data the requester was filled
+   with.
 #. When an agent's ready falls, messages from the agent still in the fabric
    are dropped with those going to it, so nothing sent before the reset can
    reach the home after ready rises.
@@ -324,6 +379,17 @@ design.
    claim, so a claimed way is not always rewritten by its transaction. The
    sweep still drops every way that an update writes after the sweep's read,
    and the claimant's own final update overwrites the swept entry.
+#. A CompAck counts from the cycle in which the home takes it, also when its
+   agent's ready falls before the line table acts on it. A write-back kept
+   for that CompAck is then written to memory if dirty (HOME-NODE-3).
+#. A write-back of a reset requester that the home took before the reset,
+   and that has not reached the line table, still joins the requester's
+   transaction. The transaction waits for it and then drops it as in
+   decision 6, rather than ending first and leaving it to be judged as the
+   write-back of an agent that holds nothing.
+#. A snoop to an agent whose ready is low is not sent and counts as a miss.
+   A transaction whose recorded owner is reset reads memory only once no
+   write-back of that owner is left in the home's places.
 
 Counterexamples and their resolution
 ------------------------------------
@@ -355,6 +421,18 @@ Counterexamples and their resolution
        reports as a liveness violation.
      - Decision 2. The second write-back is kept and applied after the
        CompAck.
+   * - HOME-NODE-3
+     - Core 1 asks for line B with ReadOwn and is filled. It changes B,
+       sends its CompAck and then its write-back, and the home takes both,
+       the CompAck into ingress's CompAck queue. Core 1's ready falls while
+       the CompAck is still in that queue. With
+       ``ACK_QUEUE_DROPS_ON_RESET`` set, ingress drops the CompAck, the
+       write-back reaches the line table and is kept for the CompAck, and
+       the transaction ends without it and drops the write-back. Memory
+       keeps the value from before core 1's change, although both of core
+       1's messages were taken before the reset (memory invariant).
+     - Decision 11. The shipped model keeps the CompAck, and the README
+       lists the line table's present behaviour as a known issue.
    * - HOME-PIPE-1
      - Agent 0 owns line 1. Its write-back of line 1 is taken, and agent 0 is
        reset in the next cycle. The write-back entry's lookup hits way 0 and

@@ -4,12 +4,15 @@ const
   NUM_WAYS: 1;
   FAU: 0;
   REQUESTS: 2;
-  TOTAL_REQUESTS: 3;
+  TOTAL_REQUESTS: 2;
   MAX_VALUE: 2;
   CHAN_DEPTH: 2;
   WB_POOL: 1;
   EVICT_POOL: 1;
-  RESETS: 1;
+  RESETS: 2;
+  -- the line table's present behaviour in two reset corners, shipped off
+  ACK_QUEUE_DROPS_ON_RESET: false;
+  HEADER_STAGE_ENDS_DRAIN: false;
   MAX_TICKET: NUM_AGENTS * REQUESTS;
 
 type
@@ -62,7 +65,7 @@ type
   end;
 
   kind_t: enum { T_NONE, T_REQUEST, T_WRITEBACK, T_EVICT };
-  phase_t: enum { P_COLLECT, P_ACK };
+  phase_t: enum { P_COLLECT, P_ACK, P_DRAIN };
 
   trans_t: record
     kind: kind_t;
@@ -92,6 +95,13 @@ type
     ticket: ticket_t;
   end;
 
+  -- one message that the home has taken and not yet acted on
+  place_t: record
+    full: boolean;
+    agent: agent_t;
+    m: msg_t;
+  end;
+
 var
   -- channels per agent, each in order, independent of each other
   request: array [agent_t] of chan_t;
@@ -115,6 +125,17 @@ var
   queue_count: array [line_t] of 0..NUM_AGENTS;
   next_ticket: array [line_t] of ticket_t;
   sweeping: array [agent_t] of boolean;
+  was_reset: array [agent_t] of boolean;
+
+  -- places between the agent ports and the line table, one of each kind
+  req_skid: place_t;
+  req_stage: place_t;
+  ack_queue: place_t;
+  ack_stage: place_t;
+  wb_queue: place_t;
+  hdr_queue: place_t;
+  hdr_stage: place_t;
+  fill_queue: place_t;
 
   -- reference
   gold: array [line_t] of value_t;
@@ -154,6 +175,60 @@ end;
 function InChan(c: chan_t; l: line_t): boolean;
 begin
   return exists i: 0..CHAN_DEPTH-1 do i < c.count & c.slot[i].line = l endexists;
+end;
+
+-- place helpers
+
+procedure Take(var p: place_t; a: agent_t; m: msg_t);
+begin
+  assert !p.full "place overflow";
+  p.full := true;
+  p.agent := a;
+  p.m := m;
+end;
+
+procedure Vacate(var p: place_t);
+begin
+  undefine p;
+  p.full := false;
+end;
+
+procedure Move(var from: place_t; var into: place_t);
+begin
+  into := from;
+  Vacate(from);
+end;
+
+function Holds(p: place_t; a: agent_t; l: line_t): boolean;
+begin
+  return p.full & p.agent = a & p.m.line = l;
+end;
+
+-- a whole write-back of the agent taken by the home and not yet judged by the line table
+function HeaderPending(a: agent_t; l: line_t): boolean;
+begin
+  return Holds(wb_queue, a, l) | Holds(hdr_queue, a, l) | Holds(hdr_stage, a, l);
+end;
+
+function AnyHeaderPending(a: agent_t): boolean;
+begin
+  return exists l: line_t do HeaderPending(a, l) endexists;
+end;
+
+function AckTaken(a: agent_t; l: line_t): boolean;
+begin
+  return Holds(ack_queue, a, l) | Holds(ack_stage, a, l);
+end;
+
+function DataInHome(l: line_t): boolean;
+begin
+  return exists a: agent_t do HeaderPending(a, l) endexists;
+end;
+
+function PlacesEmpty(): boolean;
+begin
+  return !req_skid.full & !req_stage.full & !ack_queue.full & !ack_stage.full
+       & !wb_queue.full & !hdr_queue.full & !hdr_stage.full & !fill_queue.full;
 end;
 
 -- entry helpers
@@ -203,7 +278,7 @@ begin
   else
     e := sf[w].entry;
     for a: agent_t do
-      if sweeping[a] then
+      if sweeping[a] & !AnyHeaderPending(a) then
         Scrub(e, a);
       endif;
     endfor;
@@ -265,7 +340,8 @@ begin
            request[a].count = 0 & fill[a].count = 0 & compack[a].count = 0
            & writeback[a].count = 0 & snoop[a].count = 0 & snoop_rsp[a].count = 0
          endforall
-       & forall l: line_t do LineIdle(l) endforall;
+       & forall l: line_t do LineIdle(l) endforall
+       & PlacesEmpty();
 end;
 
 -- home actions
@@ -273,11 +349,13 @@ end;
 procedure SendSnoop(a: agent_t; l: line_t; k: snoop_kind_t);
 var m: msg_t;
 begin
-  undefine m;
-  m.line := l;
-  m.kind := k;
-  Push(snoop[a], m);
-  trans[l].snooped[a] := true;
+  if ready[a] then
+    undefine m;
+    m.line := l;
+    m.kind := k;
+    Push(snoop[a], m);
+    trans[l].snooped[a] := true;
+  endif;
 end;
 
 procedure FreeTrans(l: line_t);
@@ -429,6 +507,7 @@ begin
     ready[a] := true;
     budget[a] := REQUESTS;
     sweeping[a] := false;
+    was_reset[a] := false;
     for l: line_t do
       undefine held[a][l];
       held[a][l].hold := A_INVALID;
@@ -449,6 +528,14 @@ begin
   endfor;
   resets_done := 0;
   total_budget := TOTAL_REQUESTS;
+  Vacate(req_skid);
+  Vacate(req_stage);
+  Vacate(ack_queue);
+  Vacate(ack_stage);
+  Vacate(wb_queue);
+  Vacate(hdr_queue);
+  Vacate(hdr_stage);
+  Vacate(fill_queue);
 end;
 
 -- agents
@@ -587,10 +674,11 @@ ruleset a: agent_t; keep: boolean do
 endruleset;
 
 -- the fabric empties the agent's queues both ways and the home takes back
--- what the agent held in the same step
+-- what the agent held in the same step; what the home has already taken from
+-- the agent stays in its places, except requests and fills
 ruleset a: agent_t do
   rule "agent reset"
-    ready[a] & resets_done < RESETS
+    ready[a] & !was_reset[a] & resets_done < RESETS
   ==>
   var lost: array [line_t] of boolean;
   var kept: array [0..NUM_AGENTS-1] of queued_t;
@@ -598,6 +686,7 @@ ruleset a: agent_t do
   begin
     resets_done := resets_done + 1;
     ready[a] := false;
+    was_reset[a] := true;
     sweeping[a] := true;
     for l: line_t do
       lost[l] := Owns(a, l) | OwnerDataInFlight(a, l);
@@ -611,6 +700,17 @@ ruleset a: agent_t do
     Flush(writeback[a]);
     Flush(snoop[a]);
     Flush(snoop_rsp[a]);
+
+    -- requests not started and fills not sent are withdrawn
+    if req_skid.full & req_skid.agent = a then
+      Vacate(req_skid);
+    endif;
+    if req_stage.full & req_stage.agent = a then
+      Vacate(req_stage);
+    endif;
+    if fill_queue.full & fill_queue.agent = a then
+      Vacate(fill_queue);
+    endif;
 
     -- queued requests of the agent are completed without a fill
     for l: line_t do
@@ -638,7 +738,9 @@ ruleset a: agent_t do
       if trans[l].kind = T_REQUEST | trans[l].kind = T_EVICT then
         trans[l].snooped[a] := false;
         if trans[l].recorded.owned & trans[l].recorded.owner = a then
-          if !trans[l].owner_done then
+          -- the owner's data is lost only when no write-back of the owner is
+          -- still on its way through the home
+          if !trans[l].owner_done & !AnyHeaderPending(a) then
             trans[l].owner_done := true;
             trans[l].data := mem[l];
             trans[l].from_agent := false;
@@ -649,14 +751,14 @@ ruleset a: agent_t do
         trans[l].recorded.sharers[a] := false;
         if trans[l].kind = T_REQUEST & trans[l].agent = a then
           trans[l].requester_reset := true;
-          if trans[l].late then
+          -- a write-back kept for a CompAck that the home never took is
+          -- dropped with the requester's other updates
+          if trans[l].phase = P_ACK & !AckTaken(a, l)
+             & (trans[l].late | HeaderPending(a, l)) then
             lost[l] := true;
-            trans[l].late := false;
-            undefine trans[l].late_value;
-            undefine trans[l].late_dirty;
           endif;
-          if trans[l].phase = P_ACK then
-            Complete(l);
+          if ACK_QUEUE_DROPS_ON_RESET & Holds(ack_queue, a, l) then
+            Vacate(ack_queue);
           endif;
         endif;
       endif;
@@ -667,11 +769,50 @@ ruleset a: agent_t do
   end;
 endruleset;
 
-ruleset a: agent_t do
-  rule "home sweeps the agent out of the snoop filter"
-    !ready[a] & sweeping[a]
+-- a reset requester's transaction that was filled ends without a CompAck
+-- once its own write-backs taken before the reset have joined it
+ruleset l: line_t do
+  rule "line table ends the transaction of a reset requester"
+    trans[l].kind = T_REQUEST & trans[l].requester_reset & trans[l].phase = P_ACK
+    & !AckTaken(trans[l].agent, l) & !HeaderPending(trans[l].agent, l)
   ==>
   begin
+    trans[l].late := false;
+    undefine trans[l].late_value;
+    undefine trans[l].late_dirty;
+    Complete(l);
+  end;
+endruleset;
+
+-- a reset owner whose write-backs have all been judged has nothing more to give
+ruleset l: line_t do
+  rule "home gives up the data of a reset owner"
+    (trans[l].kind = T_REQUEST | trans[l].kind = T_EVICT)
+    & trans[l].recorded.owned & !ready[trans[l].recorded.owner] & !trans[l].owner_done
+    & !AnyHeaderPending(trans[l].recorded.owner)
+  ==>
+  begin
+    trans[l].owner_done := true;
+    trans[l].data := mem[l];
+    trans[l].from_agent := false;
+    trans[l].dirty := false;
+  end;
+endruleset;
+
+ruleset a: agent_t do
+  rule "home sweeps the agent out of the snoop filter"
+    !ready[a] & sweeping[a] & !AnyHeaderPending(a)
+  ==>
+  begin
+    for l: line_t do
+      if (trans[l].kind = T_REQUEST | trans[l].kind = T_EVICT)
+         & trans[l].recorded.owned & trans[l].recorded.owner = a & !trans[l].owner_done then
+        trans[l].owner_done := true;
+        trans[l].data := mem[l];
+        trans[l].from_agent := false;
+        trans[l].dirty := false;
+      endif;
+    endfor;
     for w: way_t do
       if sf[w].valid then
         Scrub(sf[w].entry, a);
@@ -694,83 +835,179 @@ ruleset a: agent_t do
   end;
 endruleset;
 
--- home intake
+-- home intake: each message passes the places of its kind in order
 
 ruleset a: agent_t do
   rule "home takes a request"
-    ready[a] & request[a].count > 0 & queue_count[request[a].slot[0].line] < NUM_AGENTS
+    ready[a] & request[a].count > 0 & !req_skid.full
   ==>
-  var m: msg_t;
   begin
-    m := request[a].slot[0];
-    if (exists i: 0..NUM_AGENTS-1 do i < queue_count[m.line] & queue[m.line][i].agent = a endexists)
-       | (trans[m.line].kind = T_REQUEST & trans[m.line].agent = a
-          & !trans[m.line].requester_reset) then
-      error "second request of an agent for a line";
-    endif;
-    alias q: queue[m.line][queue_count[m.line]] do
-      q.agent := a;
-      q.opcode := m.opcode;
-      q.ticket := next_ticket[m.line];
-    endalias;
-    queue_count[m.line] := queue_count[m.line] + 1;
-    next_ticket[m.line] := next_ticket[m.line] + 1;
+    Take(req_skid, a, request[a].slot[0]);
     Pop(request[a]);
   end;
 endruleset;
 
+rule "ingress passes a request to the line table"
+  req_skid.full & !req_stage.full
+==>
+begin
+  Move(req_skid, req_stage);
+end;
+
+rule "line table queues a request"
+  req_stage.full & queue_count[req_stage.m.line] < NUM_AGENTS
+==>
+var a: agent_t;
+var m: msg_t;
+begin
+  a := req_stage.agent;
+  m := req_stage.m;
+  -- the CompAck of the agent's previous grant of the line may still be in
+  -- the home, so only a request that has not been filled is a second one
+  if (exists i: 0..NUM_AGENTS-1 do i < queue_count[m.line] & queue[m.line][i].agent = a endexists)
+     | (trans[m.line].kind = T_REQUEST & trans[m.line].agent = a & trans[m.line].phase = P_COLLECT
+        & !trans[m.line].requester_reset) then
+    error "second request of an agent for a line";
+  endif;
+  alias q: queue[m.line][queue_count[m.line]] do
+    q.agent := a;
+    q.opcode := m.opcode;
+    q.ticket := next_ticket[m.line];
+  endalias;
+  queue_count[m.line] := queue_count[m.line] + 1;
+  next_ticket[m.line] := next_ticket[m.line] + 1;
+  Vacate(req_stage);
+end;
+
 ruleset a: agent_t do
   rule "home takes a CompAck"
-    ready[a] & compack[a].count > 0
+    ready[a] & compack[a].count > 0 & !ack_queue.full
   ==>
-  var l: line_t;
   begin
-    l := compack[a].slot[0].line;
-    if !(trans[l].kind = T_REQUEST & trans[l].agent = a & trans[l].phase = P_ACK) then
-      error "unexpected CompAck";
-    endif;
+    Take(ack_queue, a, compack[a].slot[0]);
     Pop(compack[a]);
+  end;
+endruleset;
+
+rule "ingress passes a CompAck to the line table"
+  ack_queue.full & !ack_stage.full
+==>
+begin
+  Move(ack_queue, ack_stage);
+end;
+
+rule "line table takes a CompAck"
+  ack_stage.full
+==>
+var a: agent_t;
+var l: line_t;
+begin
+  a := ack_stage.agent;
+  l := ack_stage.m.line;
+  if !(trans[l].kind = T_REQUEST & trans[l].agent = a & trans[l].phase = P_ACK) then
+    error "unexpected CompAck";
+  endif;
+  Vacate(ack_stage);
+  trans[l].phase := P_DRAIN;
+end;
+
+ruleset a: agent_t do
+  rule "home takes a write-back"
+    ready[a] & writeback[a].count > 0 & !wb_queue.full
+  ==>
+  begin
+    Take(wb_queue, a, writeback[a].slot[0]);
+    Pop(writeback[a]);
+  end;
+endruleset;
+
+rule "ingress passes a write-back to the data path"
+  wb_queue.full & !hdr_queue.full
+==>
+begin
+  Move(wb_queue, hdr_queue);
+end;
+
+rule "data path passes a write-back header to the line table"
+  hdr_queue.full & !hdr_stage.full
+==>
+begin
+  Move(hdr_queue, hdr_stage);
+end;
+
+-- a header waits in the stage while its line's transaction writes its entry,
+-- except the requester's own after the requester was reset
+function HeaderHeld(): boolean;
+begin
+  return trans[hdr_stage.m.line].kind = T_REQUEST & trans[hdr_stage.m.line].phase = P_DRAIN
+       & !(trans[hdr_stage.m.line].requester_reset
+           & trans[hdr_stage.m.line].agent = hdr_stage.agent);
+end;
+
+rule "line table judges a write-back header"
+  hdr_stage.full & !HeaderHeld()
+  & (trans[hdr_stage.m.line].kind = T_NONE -> WbPoolFree())
+==>
+var a: agent_t;
+var m: msg_t;
+var l: line_t;
+var e: entry_t;
+begin
+  a := hdr_stage.agent;
+  m := hdr_stage.m;
+  l := m.line;
+  alias t: trans[l] do
+    if t.kind != T_NONE & t.kind != T_WRITEBACK
+       & t.recorded.owned & t.recorded.owner = a & !t.owner_done then
+      OwnerData(l, m.value, m.dirty);
+    elsif t.kind = T_REQUEST & t.agent = a & t.phase = P_ACK & !t.late then
+      if t.opcode != READ_OWN then
+        error "write-back of a line granted shared";
+      endif;
+      t.late := true;
+      t.late_value := m.value;
+      t.late_dirty := m.dirty;
+    elsif t.kind = T_REQUEST & t.agent = a & t.phase = P_DRAIN then
+      -- the reset requester's own write-back, taken in the drain
+      if m.dirty then
+        mem[l] := m.value;
+      endif;
+    elsif t.kind = T_NONE then
+      e := Lookup(l);
+      if !(e.owned & e.owner = a) then
+        error "write-back from an agent that is not the owner";
+      endif;
+      NewTrans(l, T_WRITEBACK, a);
+      t.data := m.value;
+      t.dirty := m.dirty;
+    else
+      error "write-back that no transaction expects";
+    endif;
+  endalias;
+  Vacate(hdr_stage);
+end;
+
+-- the entry is written once the CompAck is in, after a reset requester's
+-- write-backs still on their way through the home
+ruleset l: line_t do
+  rule "line table writes the entry of a transaction"
+    trans[l].kind = T_REQUEST & trans[l].phase = P_DRAIN
+    & !(trans[l].requester_reset & HeaderPending(trans[l].agent, l)
+        & !(HEADER_STAGE_ENDS_DRAIN & hdr_stage.full & hdr_stage.m.line = l
+            & hdr_stage.agent != trans[l].agent))
+  ==>
+  begin
     Complete(l);
   end;
 endruleset;
 
-ruleset a: agent_t do
-  rule "home takes a write-back"
-    ready[a] & writeback[a].count > 0
-    & (trans[writeback[a].slot[0].line].kind = T_NONE -> WbPoolFree())
-  ==>
-  var m: msg_t;
-  var l: line_t;
-  var e: entry_t;
-  begin
-    m := writeback[a].slot[0];
-    l := m.line;
-    alias t: trans[l] do
-      if t.kind != T_NONE & t.kind != T_WRITEBACK
-         & t.recorded.owned & t.recorded.owner = a & !t.owner_done then
-        OwnerData(l, m.value, m.dirty);
-      elsif t.kind = T_REQUEST & t.agent = a & t.phase = P_ACK & !t.late then
-        if t.opcode != READ_OWN then
-          error "write-back of a line granted shared";
-        endif;
-        t.late := true;
-        t.late_value := m.value;
-        t.late_dirty := m.dirty;
-      elsif t.kind = T_NONE then
-        e := Lookup(l);
-        if !(e.owned & e.owner = a) then
-          error "write-back from an agent that is not the owner";
-        endif;
-        NewTrans(l, T_WRITEBACK, a);
-        t.data := m.value;
-        t.dirty := m.dirty;
-      else
-        error "write-back that no transaction expects";
-      endif;
-    endalias;
-    Pop(writeback[a]);
-  end;
-endruleset;
+rule "data path sends a fill"
+  fill_queue.full & Room(fill[fill_queue.agent])
+==>
+begin
+  Push(fill[fill_queue.agent], fill_queue.m);
+  Vacate(fill_queue);
+end;
 
 ruleset a: agent_t do
   rule "home takes a snoop response"
@@ -890,7 +1127,7 @@ endruleset;
 ruleset l: line_t do
   rule "home sends the fill"
     trans[l].kind = T_REQUEST & trans[l].phase = P_COLLECT & Collected(l)
-    & !trans[l].need_way & !trans[l].requester_reset & Room(fill[trans[l].agent])
+    & !trans[l].need_way & !trans[l].requester_reset & !fill_queue.full
   ==>
   var m: msg_t;
   var t: trans_t;
@@ -907,7 +1144,7 @@ ruleset l: line_t do
     m.line := l;
     m.owned := t.opcode = READ_OWN;
     m.value := t.data;
-    Push(fill[t.agent], m);
+    Take(fill_queue, t.agent, m);
     trans[l].phase := P_ACK;
   end;
 endruleset;
@@ -938,13 +1175,15 @@ invariant "every copy holds the last written value"
 invariant "memory is current when no agent or transaction has the line"
   forall l: line_t do
     (trans[l].kind = T_NONE
-     & forall a: agent_t do !Owns(a, l) & !OwnerDataInFlight(a, l) endforall)
+     & forall a: agent_t do !Owns(a, l) & !OwnerDataInFlight(a, l) endforall
+     & !DataInHome(l))
     -> mem[l] = gold[l]
   endforall;
 
 invariant "the snoop filter names every owner of an idle line"
   forall l: line_t do forall a: agent_t do
-    (trans[l].kind = T_NONE & !sweeping[a] & (Owns(a, l) | InChan(writeback[a], l)))
+    (trans[l].kind = T_NONE & !sweeping[a]
+     & (Owns(a, l) | InChan(writeback[a], l) | HeaderPending(a, l)))
     -> (WayOf(l) != NUM_WAYS & sf[WayOf(l)].entry.owned & sf[WayOf(l)].entry.owner = a)
   endforall endforall;
 
@@ -1011,3 +1250,27 @@ cover "lookup during a sweep"
   exists l: line_t do exists a: agent_t do
     sweeping[a] & trans[l].kind = T_REQUEST & trans[l].phase = P_COLLECT
   endexists endexists;
+
+cover "write-back of a reset agent waits in the home"
+  exists a: agent_t do !ready[a] & AnyHeaderPending(a) endexists;
+
+cover "second agent reset while the first is in progress"
+  exists a: agent_t do exists b: agent_t do a != b & !ready[a] & !ready[b] endexists endexists;
+
+cover "CompAck taken before its agent's reset waits in the home"
+  exists a: agent_t do exists l: line_t do !ready[a] & AckTaken(a, l) endexists endexists;
+
+cover "reset requester's write-back kept for a CompAck taken before the reset"
+  exists l: line_t do
+    trans[l].kind = T_REQUEST & trans[l].requester_reset & trans[l].late
+    & AckTaken(trans[l].agent, l)
+  endexists;
+
+cover "reset requester waits in the drain for its own write-back"
+  exists l: line_t do
+    trans[l].kind = T_REQUEST & trans[l].phase = P_DRAIN & trans[l].requester_reset
+    & HeaderPending(trans[l].agent, l)
+  endexists;
+
+cover "request of a reset agent withdrawn from the home"
+  exists a: agent_t do !ready[a] & sweeping[a] & (req_skid.full | req_stage.full) endexists;
