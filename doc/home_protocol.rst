@@ -35,13 +35,15 @@ checked by liveness properties instead.
 ==================  ==========  =======  ===========  =========
 Model               State bits  States   Rules fired  Wall time
 ==================  ==========  =======  ===========  =========
-``fau_home_node``   875         393,104  1,225,419    50 s
+``fau_home_node``   1040        443,682  1,499,198    108 s
 ``fau_home_pipe``   467         541,176  853,431      75 s
 ==================  ==========  =======  ===========  =========
 
 The figures are for the verifier's default thread count on an eight-core
 machine. They were measured with the commands above. ``make model`` runs the
-same commands.
+same commands. The message model's figures are from ``make model`` run on two
+of the eight cores beside other work, where the pipeline model took 210 s for
+the same states.
 
 Larger runs of the message model were made once and are not part of the
 shipped run. Before the home's places and the second reset were added, four
@@ -204,6 +206,16 @@ Left out of the message model
   reset.
 * Larger pools, more than two requests in a run, and the request channel
   stalled by a full table.
+* Another agent's write-back header held in the line table's header stage
+  while a reset requester's drain waits for the requester's own write-back
+  behind it. ``HEADER_STAGE_ENDS_DRAIN`` selects the line table's present
+  rule, under which such a header ends the wait, and was not set in any run.
+  The shipped model never reaches this order. With agents that keep the
+  agent protocol, another agent's write-back of the line has joined the
+  transaction before the fill, so the order seems to need a write-back that
+  no rule takes, which was not proved. A run with one line, three requests and two resets explored about
+  1.6 million states in seven minutes on two threads without a violation
+  and was stopped before its cover points were reported.
 
 Pipeline model
 --------------
