@@ -637,9 +637,9 @@ module fau_home_sf_tb;
   endtask
 
   // reset and clearing, checked against the ready rise of the home node
-  localparam string ALL_TESTS[10] = '{
+  localparam string ALL_TESTS[11] = '{
       "random", "random_reset", "alloc_pair", "waiters", "waiters_other_sets", "waiter_join_stream",
-      "replay", "sweep", "sweep_race", "clear"
+      "waiter_again", "replay", "sweep", "sweep_race", "clear"
   };
 
   task automatic run_test(string name);
@@ -653,6 +653,7 @@ module fau_home_sf_tb;
       "sweep_race": test_sweep_race();
       "waiters_other_sets": test_waiters_other_sets();
       "waiter_join_stream": test_waiter_join_stream();
+      "waiter_again": test_waiter_again();
       "clear": test_clear();
       default: env.error($sformatf("unknown test %s", name));
     endcase
@@ -934,6 +935,91 @@ module fau_home_sf_tb;
     env.entries[8].keep = 1'b0;
     for (int e = 12; e < 24; e++) env.entries[e].keep = 1'b0;
     drain("waiter_join_stream");
+  endtask
+
+  // eleven entries share the eight ways of one set, so each holds a way, gives it back, looks up
+  // a new line and waits again, again and again; the ways freed come singly, in pairs, and
+  // beside a new lookup, and every entry ends with a lookup that finds a free way at once
+  task automatic test_waiter_again();
+    localparam int ENTRIES = HOME_SF_WAYS + 3;
+    int set;
+    int tag;
+    int holders[$];
+    int freed[$];
+    int pick;
+    int waiting;
+    int expect_served;
+    int unsigned served;
+    int unsigned start;
+    set = $urandom_range(0, HOME_SF_SETS - 1);
+    tag = 0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      env.entries[e].keep = 1'b1;
+      env.push_lookup(e, env.make_line(set, tag), 1'b1);
+      tag++;
+      run(2);
+    end
+    run(SETTLE_CYCLES);
+
+    for (int round = 0; round < 60; round++) begin
+      holders.delete();
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (env.entries[e].state == LT_HOLD) holders.push_back(e);
+      end
+      holders.shuffle();
+      freed.delete();
+      if (holders.size() == 0) begin
+        run(SETTLE_CYCLES);
+        continue;
+      end
+      case (round % 4)
+        0: freed.push_back(holders[0]);
+        1: begin
+          freed.push_back(holders[0]);
+          if (holders.size() > 1) freed.push_back(holders[1]);
+        end
+        default: begin
+          pick = $urandom_range(0, holders.size() - 1);
+          freed.push_back(holders[pick]);
+        end
+      endcase
+      waiting = env.m_wait_list[set].size();
+      served = env.count_second;
+      foreach (freed[i]) env.give_back(freed[i]);
+      start = env.cycle;
+      while (env.cycle - start < 200 && !(env.update_queue.size() == 0 &&
+             env.entries[freed[0]].state == LT_IDLE && env.entries[freed[$]].state == LT_IDLE))
+        step();
+      run(SETTLE_CYCLES);
+      // every freed way goes to a waiter while waiters are left; a lookup still in flight at the
+      // give-back can join and be served too
+      expect_served = (freed.size() < waiting) ? freed.size() : waiting;
+      if (env.count_second - served < expect_served || env.count_second - served > freed.size())
+      begin
+        env.error($sformatf("%0d ways freed with %0d waiters in set %0d, %0d waiters served",
+                            freed.size(), waiting, set, env.count_second - served));
+      end
+      foreach (freed[i]) begin
+        env.entries[freed[i]].keep = 1'b1;
+        env.push_lookup(freed[i], env.make_line(set, tag), 1'b1);
+        tag++;
+      end
+      run((round % 3 == 0) ? 1 : SETTLE_CYCLES);
+    end
+    run(SETTLE_CYCLES);
+
+    for (int e = 0; e < ENTRIES; e++) env.entries[e].keep = 1'b0;
+    drain("waiter_again");
+    for (int e = 0; e < ENTRIES; e++) begin
+      claim(e, env.make_line(set, tag), 1'b1);
+      tag++;
+      if (env.last_result[e].kind == HOME_WAY_NONE)
+        env.error($sformatf("entry %0d told to wait with no waiter and no claim in its set", e));
+      env.entries[e].keep = 1'b0;
+      drain("waiter_again, lookups alone");
+    end
+    if (env.count_second < 40)
+      env.error($sformatf("only %0d waiters served", env.count_second));
   endtask
 
   // a way of the set is cleared while a lookup of the set is between read and compare
