@@ -177,7 +177,7 @@ model:
 
 # home rows that survive their test and have neither a catching test nor a proof yet; they are
 # listed as known issues and left out of the run
-HOME_MUTANTS_OPEN := M27 M33
+HOME_MUTANTS_OPEN := M33
 HOME_MUTANTS_RUN   = $(filter-out $(HOME_MUTANTS_OPEN),$(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ {print $$1}' \
                        dv/mutants/home_mutants.tsv))
 
@@ -190,9 +190,13 @@ mutants: mutant-equiv
 	  $(HOME_MUTANTS_RUN) || status=1; \
 	exit $$status
 
+# the whole line table's proof of M08 needs about 15 minutes of processor time
+HOME_EQUIV_TIMEOUT := 3600
+
 mutant-equiv:
 	dv/mutants/equiv.sh $(BUILD)/mutants/equiv
-	MUTANT_TABLE=$(CURDIR)/dv/mutants/home_mutants.tsv dv/mutants/equiv.sh $(BUILD)/mutants-home/equiv
+	MUTANT_TABLE=$(CURDIR)/dv/mutants/home_mutants.tsv FORMAL_TIMEOUT=$(HOME_EQUIV_TIMEOUT) \
+	  dv/mutants/equiv.sh $(BUILD)/mutants-home/equiv
 
 FORMAL_JOBS    ?= 4
 FORMAL_TIMEOUT ?= 300

@@ -232,23 +232,30 @@ at most two.
 ==============  ==============================  ==================================
 Result          FAU                             home node
 ==============  ==============================  ==================================
-killed          29                              23
-equivalent      1 (M26, ``fau_agent_equiv``)    4 (M12 and M14,
+killed          29                              24
+equivalent      1 (M26, ``fau_agent_equiv``)    5 (M08, ``fau_home_table_equiv``,
+                                                M12 and M14,
                                                 ``fau_home_table_txn_equiv``, M20,
                                                 ``fau_home_sf_sweep_equiv``, M31,
                                                 ``fau_home_data_fill_equiv``)
-waived          0                               1 (M08)
-survived        0                               2 (M27, M33), left out of the
-                                                run as known issues
+waived          0                               0
+survived        0                               1 (M33), left out of the run as
+                                                a known issue
 ==============  ==============================  ==================================
 
-Two rows of the home node's table survive their tests and have neither a
-catching test nor a proof. M27 inverts the line compare that holds a memory
-read behind a tracked write of its line, and ``wb_then_reread`` no longer
-produces a read that meets such a write. M33 sets a waiter's flag in the
-snoop filter's waiting list when it joins, and the unit testbench does not
-see it. Both are listed in ``HOME_MUTANTS_OPEN`` in the Makefile, which
-leaves them out of ``make mutants``.
+M27 inverts the line compare that holds a memory read behind a tracked write
+of its line. ``wb_then_reread`` no longer produces a read that meets such a
+write, so M27 is caught by ``reread_behind_write``, in which another agent
+asks for a line right after its owner's dirty write-back, while the memory
+refuses the write, while it holds the write for 400 cycles without a
+response, and in the write-back's own cycle. The memory interface's checker
+fails on the mutant. One row survives its test and has neither a catching
+test nor a proof. M33 leaves a served waiter's flag set in the snoop
+filter's waiting list, and the unit testbench does not see it, also not in
+``waiter_again``, where eleven entries share the eight ways of one set and
+each waits again after it was served, with ways freed singly, in pairs and
+beside new lookups. It is listed in ``HOME_MUTANTS_OPEN`` in the Makefile,
+which leaves it out of ``make mutants``.
 
 M26 of the FAU is not proved with eqy. eqy checks each partition from any
 state of the mutated copy, with matched registers as cut points, while M26 is
@@ -260,11 +267,18 @@ RTL and is not proved. It leaves out the transaction's ``outstanding``
 output, which only the line table's checker reads, and compares the way of a
 snoop filter update only on a write, the only case in which the snoop filter
 uses it. M08 of the home node sets, in the first cycle after reset, a flop
-that raises match bit 0 of the line table's CAMs for one cycle. No request,
-write-back header or victim can be present then, because every channel waits
-for ``home_ready``, and the two tests aimed at line 0 and set 0 after a reset
-pass with it. A proof of the whole line table from reset was not made, so the
-row is waived.
+that raises match bit 0 of the line table's CAMs for one cycle. Its proof,
+``fau_home_table_equiv``, takes the whole line table at full size. Every
+register of both copies is made an output (Yosys ``expose -dff``), and a
+miter of the registers and one of the ports are checked for three steps from
+reset. The first cycle after reset carries no message, result or answer,
+because the units around the table leave reset with it and every channel
+waits for ``home_ready``. This is assumed, not proved. The outputs are equal
+from the release of reset, and every register is equal from the second
+cycle. The script fails if any register of the table has no reset. Each
+reset therefore brings both copies to the same state, and from equal states
+the two copies, which differ only in a reset value, stay equal until the next
+reset, so the bounded check covers every cycle.
 
 Rows leave a table only when their line is gone. In the FAU's table, M21 and
 M25 left when the barrier logic was rewritten (M31 and M32 replaced them), and

@@ -372,9 +372,9 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | RTL branch coverage | at least 90% | 98.2% (721 of 734) | `make coverage` |
 | cover points of the test plan | every point reached or excluded with a reason | 52 of 53 reached, `reset_owner_before_snoop` not reached (see Known issues) | `make coverage` |
 | SymbiYosys proofs, reduced build | all pass | 7 passed, 0 failed (5 unbounded, 2 bounded) | `make formal` |
-| message model `fau_home_node` | no violation | 393,104 states, no error | `make model` |
+| message model `fau_home_node` | no violation | 443,682 states, no error | `make model` |
 | pipeline model `fau_home_pipe` | no violation | 541,176 states, no error | `make model` |
-| planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent (M12, M14, M20, M31), 1 waived (M08), 2 survive and are left out of the run (M27, M33, see Known issues) | `make mutants` |
+| planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 24 killed, 5 proved equivalent (M08, M12, M14, M20, M31), 1 survives and is left out of the run (M33, see Known issues); M27 and M33 from `dv/mutants/run.sh` with those two rows, M08 from its proof run by hand, the others from the last whole run | `make mutants` |
 | setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -1,915.9 ps (599,354 cells, 72 macros) on the RTL before the cuts at the unit boundaries, not measured since (missed, see Known issues) | `make synth-home` |
 
 Cells per unit before placement, from `make synth-home` at the shipped size,
@@ -425,21 +425,17 @@ Macros count as cells.
   write-back can be lost (two agents reset at overlapping times). A CompAck
   that waits in ingress's CompAck queue when its agent's ready falls is
   dropped there, so a write-back of that requester kept for the CompAck is
-  dropped too, although the agent sent the CompAck.
+  dropped too, although the agent sent the CompAck. The message model shows
+  the second corner as HOME-NODE-3 when `ACK_QUEUE_DROPS_ON_RESET` is set
+  (`doc/home_protocol.rst`).
 - The cover point `reset_owner_before_snoop` is not reached by any test
   (`dv/home_cover_exclude.txt`, marked `known:`). `make coverage` reports it
   and does not fail on it.
-- Two planted faults of `dv/mutants/home_mutants.tsv` survive and are left
-  out of `make mutants` (`HOME_MUTANTS_OPEN` in the Makefile): M27, an
-  inverted line compare of the memory interface's read-after-write hold,
-  which `wb_then_reread` no longer meets since the write-back path changed,
-  and M33, drawn in this release, a waiting-list flag of the snoop filter
-  that its unit testbench does not see. Neither has a catching test or a
-  proof yet.
-- M08 of `dv/mutants/home_mutants.tsv` (a reset value of the line table's
-  allocation record) is waived without a proof. It survives its two tests and
-  is believed equivalent from reset, because no channel is open before
-  `home_ready` rises.
+- One planted fault of `dv/mutants/home_mutants.tsv` survives and is left
+  out of `make mutants` (`HOME_MUTANTS_OPEN` in the Makefile): M33, a
+  waiting-list flag of the snoop filter that its unit testbench does not
+  see, also with `waiter_again`, in which every entry waits again after it
+  was served. It has neither a catching test nor a proof.
 - The line table is large for its job: 336,640 of the home node's 599,354
   cells in the last `make synth-home`, mostly the 64 transaction instances
   with their recorded 64-agent entries and the 64-way picks.
@@ -455,6 +451,6 @@ Macros count as cells.
 - Both home protocol models are small (three agents and two lines, one set
   of two ways), and leave out beats, memory order, the write buffer, the home
   reset and the order among several waiters of one set
-  (see `doc/home_protocol.rst`). Neither models the queues between the
-  agent ports and the line table where a reset agent's write-back can still
-  wait.
+  (see `doc/home_protocol.rst`). The message model has one place of each
+  kind between the agent ports and the line table and only two requests in
+  a run, and it never reaches the first of the two reset corners above.
