@@ -224,8 +224,11 @@ run, ``make mutant-equiv`` (``dv/mutants/equiv.sh``) proves every such row of
 both tables. It applies the row to a copy of its file, renames the copy's
 module and runs ``dv/mutants/<module>_equiv.sby``, which drives the design and
 the copy with the same inputs from one reset and asserts that every output is
-equal, data while its valid is high. The proofs are unbounded (k-induction)
-and are made at the full size. Registers without a reset start equal in both
+equal, data while its valid is high. The proofs are unbounded (k-induction,
+except the three-step check of M08 described below, which holds for every
+cycle by the argument given there) and are made at the full size. The home
+node's proofs run with a limit of one hour (``HOME_EQUIV_TIMEOUT``), because
+the proof of M08 needs about 15 minutes of processor time. Registers without a reset start equal in both
 copies. A waived row carries ``waived:`` and its reason, and a table may hold
 at most two.
 
