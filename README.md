@@ -343,8 +343,8 @@ the agents' states, every fill checked, every request answered once).
 | Write-backs that join a transaction, overtake their CompAck or take a write-back pool entry, with the recorded entry judging them | `wb_overtakes_compack`, `owner_rerequest_before_wb`, `owner_rerequest_behind`, `general_pool_full_wb`, `wb_pool_full`, `grant_owned_own_miss` |
 | Snoop engine: fan-out to every holder, one snoop per cycle, per-agent fabric readies, response checks and hit data capture | `readown_many_sharers`, `grant_owned_shared_hit_keep`, `snoop_full_queues`, `rand_64_agents` |
 | Data path: two-beat fills and write-backs, 16-line write buffer, fill buffer per line table entry, copy of hit data for memory | `write_buffer_full`, `clean_wb_after_forward`, `rand_mem_backpressure` |
-| Memory interface: 32 tracked writes, reads after every tracked write of their line, out-of-order read data | `wb_then_reread`, `perf_random_grants`, `rand_mem_backpressure` |
-| Agent reset: queued requests completed without a fill, the reset requester's transaction completed, snoops counted as answered, fills withdrawn, the sweep | `reset_agent_mid_traffic`, `reset_queued_request`, `reset_queued_rerequest`, `reset_queued_victim`, `reset_requester_owner_wb`, `reset_owner_snoop_pending`, `reset_owner_wb_pending`, `reset_owner_at_lookup`, `reset_requester_fill_pending`, `reset_wb_before_compack`, `reset_after_wb`, `reset_half_wb`, `reset_first_cycle`, `reset_request_in_skid`, `reset_requester_at_accept`, `reset_ack_at_accept`, `reset_wb_after_ack`, `reset_wb_queued`, `plug_fau_reset` |
+| Memory interface: 32 tracked writes, reads after every tracked write of their line, out-of-order read data | `wb_then_reread`, `reread_behind_write`, `perf_random_grants`, `rand_mem_backpressure` |
+| Agent reset: queued requests completed without a fill, the reset requester's transaction completed, snoops counted as answered, fills withdrawn, the sweep | `reset_agent_mid_traffic`, `reset_queued_request`, `reset_queued_rerequest`, `reset_queued_victim`, `reset_requester_owner_wb`, `reset_owner_snoop_pending`, `reset_owner_wb_pending`, `reset_owner_at_lookup`, `reset_requester_fill_pending`, `reset_wb_before_compack`, `reset_after_wb`, `reset_half_wb`, `reset_first_cycle`, `plug_fau_reset` |
 | Home reset with every agent, `home_ready` 136 cycles after the release | `reset_home_mid_traffic`, `reset_first_cycle`, `line_zero_after_reset` |
 | Protocol errors logged (eight entries, lost count, interrupt), the message dropped | `err_opcode`, `err_not_ready`, `err_ack`, `err_wb_owner`, `err_wb_beat`, `err_snp_id`, `err_snp_agent`, `err_snp_beat`, `err_log_overflow`, `err_log_same_cycle`, `err_lost_saturates` |
 | APB4 register file with counters, described for software in `sw/fau_home_regs.h` | `regs_reset_values`, `regs_access`, `regs_counters` |
@@ -370,9 +370,9 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | RTL branch coverage | at least 90% | 98.2% (721 of 734) | `make coverage` |
 | cover points of the test plan | every point reached or excluded with a reason | 52 of 53 reached, `reset_owner_before_snoop` not reached, measured before the test that reaches it (see Known issues) | `make coverage` |
 | SymbiYosys proofs, reduced build | all pass | 7 passed, 0 failed (5 unbounded, 2 bounded) | `make formal` |
-| message model `fau_home_node` | no violation | 393,104 states, no error | `make model` |
+| message model `fau_home_node` | no violation | 443,682 states, no error | `make model` |
 | pipeline model `fau_home_pipe` | no violation | 541,176 states, no error | `make model` |
-| planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent (M12, M14, M20, M31), 1 waived (M08), 2 survive and are left out of the run (M27, M33, see Known issues) | `make mutants` |
+| planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 24 killed, 5 proved equivalent (M08, M12, M14, M20, M31), 1 survives and is left out of the run (M33, see Known issues); M27 and M33 from `dv/mutants/run.sh` with those two rows, M08 from its proof run by hand, the others from the last whole run | `make mutants` |
 | setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -1,915.9 ps (599,354 cells, 72 macros) on the RTL before the cuts at the unit boundaries, not measured since (missed, see Known issues) | `make synth-home` |
 
 Cells per unit before placement, from `make synth-home` at the shipped size,
@@ -432,17 +432,11 @@ Macros count as cells.
   above predates it and the points added for messages that wait at a reset.
   Two of these, `ack_queue_at_reset` and `ack_stage_at_reset`, are listed in
   `dv/home_cover_exclude.txt` as known issues.
-- Two planted faults of `dv/mutants/home_mutants.tsv` survive and are left
-  out of `make mutants` (`HOME_MUTANTS_OPEN` in the Makefile): M27, an
-  inverted line compare of the memory interface's read-after-write hold,
-  which `wb_then_reread` no longer meets since the write-back path changed,
-  and M33, drawn in this release, a waiting-list flag of the snoop filter
-  that its unit testbench does not see. Neither has a catching test or a
-  proof yet.
-- M08 of `dv/mutants/home_mutants.tsv` (a reset value of the line table's
-  allocation record) is waived without a proof. It survives its two tests and
-  is believed equivalent from reset, because no channel is open before
-  `home_ready` rises.
+- One planted fault of `dv/mutants/home_mutants.tsv` survives and is left
+  out of `make mutants` (`HOME_MUTANTS_OPEN` in the Makefile): M33, a
+  waiting-list flag of the snoop filter that its unit testbench does not
+  see, also with `waiter_again`, in which every entry waits again after it
+  was served. It has neither a catching test nor a proof.
 - The line table is large for its job: 336,640 of the home node's 599,354
   cells in the last `make synth-home`, mostly the 64 transaction instances
   with their recorded 64-agent entries and the 64-way picks.
@@ -458,6 +452,6 @@ Macros count as cells.
 - Both home protocol models are small (three agents and two lines, one set
   of two ways), and leave out beats, memory order, the write buffer, the home
   reset and the order among several waiters of one set
-  (see `doc/home_protocol.rst`). Neither models the queues between the
-  agent ports and the line table where a reset agent's write-back can still
-  wait.
+  (see `doc/home_protocol.rst`). The message model has one place of each
+  kind between the agent ports and the line table and only two requests in
+  a run, and it never reaches the first of the two reset corners above.
