@@ -1,14 +1,14 @@
 #!/usr/bin/env bash
 # usage: run_tests.sh <simulator> <test list> [log folder] [seconds per test]
 # with COVERAGE set, each run writes its coverage file beside its log; TEST_JOBS runs
-# that many tests side by side (half the cores unless set)
+# that many tests side by side (one per core unless set)
 set -u
 
 sim=${1:?simulator binary}
 list=${2:?test list}
 logs=${3:-logs}
 limit=${4:-${TEST_TIMEOUT:-600}}
-jobs=${TEST_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
+jobs=${TEST_JOBS:-$(nproc)}
 
 mkdir -p "$logs"
 results=$(mktemp -d "${TMPDIR:-/tmp}/run_tests.XXXXXX")
