@@ -202,7 +202,7 @@ formal:
 
 # coverage builds run one at a time with at most COV_JOBS threads each
 COV        := $(BUILD)/cov
-COV_JOBS   ?= 3
+COV_JOBS   ?= $(JOBS)
 COV_VFLAGS := $(filter-out -j $(JOBS),$(VFLAGS)) -j $(COV_JOBS) --coverage-line --coverage-user \
               dv/coverage.vlt
 
@@ -238,8 +238,18 @@ $(COV)/home/unit/%/Vunit: $(HOME_RTL_FILES) $(HOME_CHK_FILES) $(wildcard dv/unit
 	  -o Vunit -f dv/unit/home_$*/home_$*.f > $(COV)/home/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(COV)/home/unit/$*/build.log; exit 1; }
 
+# the FAU plugged into the home, its records shared out between the two blocks' figures
+$(COV)/home/plug/Vfau_home_fau_tb: $(PLUG_RTL_FILES) $(CHK_FILES) $(HOME_CHK_FILES) $(HOME_TB_FILES) $(TB_FILES) \
+                                  $(wildcard dv/home/plug/*) dv/coverage.vlt
+	mkdir -p $(COV)/home/plug
+	$(VERILATOR) --binary $(HOME_COV_VFLAGS) --top-module fau_home_fau_tb --Mdir $(COV)/home/plug -o Vfau_home_fau_tb \
+	  $(PLUG_RTL_FILES) -f dv/home/fau_tb.f $(CHK_FILES) $(HOME_CHK_FILES) dv/home/fau_home_cover.sv \
+	  > $(COV)/home/plug/build.log 2>&1 || { tail -40 $(COV)/home/plug/build.log; exit 1; }
+
+# every list of test runs here on the coverage builds, with the same pass criteria, so that
+# CI runs the lists once
 coverage: $(COV)/tb/Vfau_tb $(foreach u,$(UNITS),$(COV)/unit/$(u)/Vunit) $(COV)/home/tb/Vfau_home_tb \
-          $(foreach u,$(HOME_UNITS),$(COV)/home/unit/$(u)/Vunit)
+          $(foreach u,$(HOME_UNITS),$(COV)/home/unit/$(u)/Vunit) $(COV)/home/plug/Vfau_home_fau_tb
 	dv/coverage.sh $(COV) $(UNITS) -- $(HOME_UNITS)
 
 FLOW_MAKE = TMPDIR=/tmp $(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile \

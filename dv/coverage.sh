@@ -15,35 +15,74 @@ home_units=("$@")
 minimum=90
 command -v verilator_coverage > /dev/null || { echo "verilator_coverage not found" >&2; exit 1; }
 
-# run every list
+# Every list of make test runs here, so this run also stands as the test run: each list
+# adds its counts to the summary, and the known-issue lists run and are reported without
+# being counted or merged.
 status=0
 lists=(dv/tests/cases/top.list)
 home_lists=(dv/tests/cases/home.list)
-rm -rf "$build/tb/logs" "$build"/unit/*/logs "$build/home/tb/logs" "$build"/home/unit/*/logs "$build/report"
+plug_list=dv/tests/cases/home_fau.list
+rm -rf "$build/tb/logs" "$build"/unit/*/logs "$build"/home/*/logs "$build"/home/unit/*/logs "$build/report"
+rm -f "$build/summary"
+run_list() {
+  COVERAGE=1 SUMMARY=$build/summary dv/run_tests.sh "$@" || status=1
+}
+known_list() {
+  local list=$1 title=$2
+  shift 2
+  grep -q '^[a-z]' "$list" || return 0
+  echo "$title"
+  COVERAGE=1 dv/run_tests.sh "$@" | sed 's/^/  /' || true
+}
 for unit in "${units[@]}"; do
   lists+=("dv/tests/cases/$unit.list")
-  COVERAGE=1 dv/run_tests.sh "$build/unit/$unit/Vunit" "dv/tests/cases/$unit.list" \
-    "$build/unit/$unit/logs" || status=1
+  run_list "$build/unit/$unit/Vunit" "dv/tests/cases/$unit.list" "$build/unit/$unit/logs"
 done
-COVERAGE=1 dv/run_tests.sh "$build/tb/Vfau_tb" dv/tests/cases/top.list "$build/tb/logs" || status=1
+run_list "$build/tb/Vfau_tb" dv/tests/cases/top.list "$build/tb/logs"
 for unit in "${home_units[@]}"; do
   home_lists+=("dv/tests/cases/home_$unit.list")
-  COVERAGE=1 dv/run_tests.sh "$build/home/unit/$unit/Vunit" "dv/tests/cases/home_$unit.list" \
-    "$build/home/unit/$unit/logs" || status=1
+  run_list "$build/home/unit/$unit/Vunit" "dv/tests/cases/home_$unit.list" "$build/home/unit/$unit/logs"
 done
-COVERAGE=1 dv/run_tests.sh "$build/home/tb/Vfau_home_tb" dv/tests/cases/home.list "$build/home/tb/logs" \
-  || status=1
+run_list "$build/home/tb/Vfau_home_tb" dv/tests/cases/home.list "$build/home/tb/logs"
+run_list "$build/home/plug/Vfau_home_fau_tb" "$plug_list" "$build/home/plug/logs"
+known_list dv/tests/cases/home_known.list "known issues, not counted:" \
+  "$build/home/tb/Vfau_home_tb" dv/tests/cases/home_known.list "$build/home/known/logs"
+known_list dv/tests/cases/home_fau_known.list "known issues of the plugged FAU, not counted:" \
+  "$build/home/plug/Vfau_home_fau_tb" dv/tests/cases/home_fau_known.list "$build/home/plug_known/logs"
+awk '{p += $1; f += $2} END {printf "%d passed, %d failed\n", p, f}' "$build/summary"
 
 count_runs() { cat "$@" | grep -cvE '^[[:space:]]*(#|$)'; }
 runs=$(count_runs "${lists[@]}")
 files=("$build"/tb/logs/*.dat "$build"/unit/*/logs/*.dat)
 home_runs=$(count_runs "${home_lists[@]}")
 home_files=("$build"/home/tb/logs/*.dat "$build"/home/unit/*/logs/*.dat)
-if [[ ${#files[@]} -ne $runs || ${#home_files[@]} -ne $home_runs ]]; then
+plug_runs=$(count_runs "$plug_list")
+plug_files=("$build"/home/plug/logs/*.dat)
+if [[ ${#files[@]} -ne $runs || ${#home_files[@]} -ne $home_runs || ${#plug_files[@]} -ne $plug_runs ]]; then
   echo "ERROR: ${#files[@]} coverage files for $runs runs of the FAU," \
-    "${#home_files[@]} for $home_runs runs of the home node" >&2
+    "${#home_files[@]} for $home_runs runs of the home node," \
+    "${#plug_files[@]} for $plug_runs runs of the plugged FAU" >&2
   exit 1
 fi
+
+# The plugged testbench holds both blocks. Its records go to the block whose instance
+# they sit in, so that a shared wrapper counts only the instances of its own block.
+mkdir -p "$build/report"
+verilator_coverage --write "$build/report/plug.dat" "${plug_files[@]}" || exit 1
+plug_part() {
+  LC_ALL=C awk -v instance="$1" '
+    !/^C / { print; next }
+    {
+      path = $0
+      sub(/^.*\001h\002/, "", path)
+      sub(/\047.*$/, "", path)
+      if (path ~ ("(^|[.])fau_home_fau_tb[.]" instance "([.]|$)")) print
+    }' "$build/report/plug.dat" > "$2"
+}
+plug_part dut "$build/report/plug_fau.dat"
+plug_part u_home "$build/report/plug_home.dat"
+files+=("$build/report/plug_fau.dat")
+home_files+=("$build/report/plug_home.dat")
 
 # The instance path is dropped, so a point counts once whether a unit testbench or the
 # top level reached it. Only the block's own files of rtl/ are kept. For the home node the
