@@ -89,8 +89,9 @@ HOME_SIMS := $(BUILD)/home/tb/Vfau_home_tb $(foreach u,$(HOME_UNITS),$(BUILD)/ho
              $(BUILD)/home/plug/Vfau_home_fau_tb
 
 # every list of both blocks runs even when an earlier one fails, and the last line counts them
-# all; the home node's lists run at the shipped size only
-test: $(BUILD)/tb/Vfau_tb $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vunit) $(if $(DEFINES),,$(HOME_SIMS))
+# all; at the reduced size the home node runs its top-level list only
+test: $(BUILD)/tb/Vfau_tb $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vunit) \
+      $(if $(DEFINES),$(BUILD)/home/tb/Vfau_home_tb,$(HOME_SIMS))
 	rm -f $(BUILD)/summary
 	status=0; \
 	for u in $(UNITS); do \
@@ -99,7 +100,7 @@ test: $(BUILD)/tb/Vfau_tb $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vunit) $(if $(
 	done; \
 	SUMMARY=$(BUILD)/summary dv/run_tests.sh $(BUILD)/tb/Vfau_tb $(TOP_LIST) \
 	  $(BUILD)/tb/logs || status=1; \
-	$(if $(DEFINES),,$(call home_lists,$(BUILD)/summary)) \
+	$(if $(DEFINES),$(call home_reduced_lists,$(BUILD)/summary),$(call home_lists,$(BUILD)/summary)) \
 	awk '{p += $$1; f += $$2} END {printf "%d passed, %d failed\n", p, f}' $(BUILD)/summary; \
 	exit $$status
 
@@ -153,6 +154,16 @@ for u in $(HOME_UNITS); do \
 	fi;
 endef
 
+# the reduced-size list, with its own known issues
+define home_reduced_lists
+SUMMARY=$(1) dv/run_tests.sh $(BUILD)/home/tb/Vfau_home_tb $(HOME_LIST) $(BUILD)/home/tb/logs || status=1; \
+	if grep -qs '^[a-z]' dv/tests/cases/home_reduced_known.list; then \
+	  echo "known issues, not counted:"; \
+	  dv/run_tests.sh $(BUILD)/home/tb/Vfau_home_tb dv/tests/cases/home_reduced_known.list \
+	    $(BUILD)/home/known | sed 's/^/  /' || true; \
+	fi;
+endef
+
 test-home: $(HOME_SIMS)
 	rm -f $(BUILD)/home/summary
 	mkdir -p $(BUILD)/home
@@ -161,7 +172,8 @@ test-home: $(HOME_SIMS)
 	awk '{p += $$1; f += $$2} END {printf "home: %d passed, %d failed\n", p, f}' $(BUILD)/home/summary; \
 	exit $$status
 
-# lint, elaboration, the unit lists and a short top-level list at the reduced sizes
+# lint, elaboration, the FAU's unit lists and a short top-level list of each block at the
+# reduced sizes
 reduced:
 	$(MAKE) --no-print-directory REDUCED=1 lint elab test
 
