@@ -34,7 +34,10 @@ export CCACHE_DIR     ?= $(CURDIR)/build/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
-VFLAGS     := --timing --assert -Wno-fatal -Irtl -CFLAGS -O1 --timescale 1ns/1ps \
+# the mutant builds compile at -O0, because their one short test each costs less than the
+# optimization of a whole model
+SIM_OPT    ?= -O1
+VFLAGS     := --timing --assert -Wno-fatal -Irtl -CFLAGS $(SIM_OPT) --timescale 1ns/1ps \
               --x-assign unique --x-initial unique $(DEFINES) -j $(JOBS)
 
 .PHONY: lint-home elab-home test-home synth-home

@@ -11,8 +11,10 @@ build=$(mkdir -p "${1:-$root/build/mutants}" && cd "${1:-$root/build/mutants}" &
 shift || true
 table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
 limit=${MUTANT_TIMEOUT:-900}
-workers=${MUTANT_WORKERS:-4}
+workers=${MUTANT_WORKERS:-$(nproc)}
 jobs=$(( $(nproc) / workers > 0 ? $(nproc) / workers : 1 ))
+optimize=${MUTANT_OPT:--O0}
+failure='^ERROR|^TEST FAILED|%Error|%Fatal|[Aa]ssertion failed|^[0-9]+ passed, [1-9]'
 
 results=$build/results.tsv
 printf 'id\tresult\tseconds\n' > "$results"
@@ -53,13 +55,13 @@ build_sim() {
   else
     target=$work/build/tb/Vfau_tb
   fi
-  make -C "$work" BUILD="$work/build" JOBS="$jobs" "$target" > "$work/build.log" 2>&1 || return 1
+  make -C "$work" BUILD="$work/build" JOBS="$jobs" SIM_OPT="$optimize" "$target" > "$work/build.log" 2>&1 || return 1
   echo "$target"
 }
 
 # run the test, echo passed, failed, timeout, no-test or exit-N
 run_test() {
-  local work=$1 test=$2 sim=$3 file=$4 list name seed extra rc log
+  local work=$1 test=$2 sim=$3 file=$4 list name seed extra rc log pid
   log=$work/${5:-test}.log
   if [[ $test == dv/unit/* ]]; then
     list=$root/dv/tests/cases/${test#dv/unit/}.list
@@ -73,13 +75,26 @@ run_test() {
   fi
   read -r _ seed extra < <(awk -v t="$name" 't == "" || $1 == t {print; exit}' "$list")
   [[ -n "${seed:-}" ]] || { echo no-test; return; }
+
+  # The run is stopped at its first failure line, which already decides the result. Its
+  # output is line buffered so that the line is seen while the test still runs.
   # shellcheck disable=SC2086
-  timeout "$limit" "$sim" +TEST="$name" +verilator+rand+reset+2 +verilator+seed+"$seed" $extra \
-    > "$log" 2>&1 < /dev/null
+  stdbuf -oL -eL timeout "$limit" "$sim" +TEST="$name" +verilator+rand+reset+2 +verilator+seed+"$seed" $extra \
+    > "$log" 2>&1 < /dev/null &
+  pid=$!
+  while kill -0 "$pid" 2> /dev/null; do
+    if grep -qE "$failure" "$log"; then
+      kill "$pid" 2> /dev/null
+      break
+    fi
+    sleep 0.5
+  done
+  wait "$pid"
   rc=$?
-  if [[ $rc -eq 124 ]]; then
+  if grep -qE "$failure" "$log"; then
+    echo failed
+  elif [[ $rc -eq 124 ]]; then
     echo timeout
-  elif grep -qE '^ERROR|^TEST FAILED|%Error|%Fatal|[Aa]ssertion failed|^[0-9]+ passed, [1-9]' "$log"; then
     echo failed
   elif [[ $rc -eq 0 ]]; then
     echo passed
