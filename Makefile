@@ -209,7 +209,8 @@ mutant-equiv:
 	dv/mutants/equiv.sh $(BUILD)/mutants/equiv
 	MUTANT_TABLE=$(CURDIR)/dv/mutants/home_mutants.tsv dv/mutants/equiv.sh $(BUILD)/mutants-home/equiv
 
-FORMAL_JOBS    ?= 4
+# a k-induction proof runs its base case and its induction step side by side
+FORMAL_JOBS    ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 FORMAL_TIMEOUT ?= 300
 
 formal:
