@@ -34,7 +34,10 @@ export CCACHE_DIR     ?= $(CURDIR)/build/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
-VFLAGS     := --timing --assert -Wno-fatal -Irtl -CFLAGS -O1 --timescale 1ns/1ps \
+# the mutant builds compile at -O0, because their one short test each costs less than the
+# optimization of a whole model
+SIM_OPT    ?= -O1
+VFLAGS     := --timing --assert -Wno-fatal -Irtl -CFLAGS $(SIM_OPT) --timescale 1ns/1ps \
               --x-assign unique --x-initial unique $(DEFINES) -j $(JOBS)
 
 .PHONY: lint-home elab-home test-home synth-home
@@ -89,8 +92,9 @@ HOME_SIMS := $(BUILD)/home/tb/Vfau_home_tb $(foreach u,$(HOME_UNITS),$(BUILD)/ho
              $(BUILD)/home/plug/Vfau_home_fau_tb
 
 # every list of both blocks runs even when an earlier one fails, and the last line counts them
-# all; the home node's lists run at the shipped size only
-test: $(BUILD)/tb/Vfau_tb $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vunit) $(if $(DEFINES),,$(HOME_SIMS))
+# all; at the reduced size the home node runs its top-level list only
+test: $(BUILD)/tb/Vfau_tb $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vunit) \
+      $(if $(DEFINES),$(BUILD)/home/tb/Vfau_home_tb,$(HOME_SIMS))
 	rm -f $(BUILD)/summary
 	status=0; \
 	for u in $(UNITS); do \
@@ -99,7 +103,7 @@ test: $(BUILD)/tb/Vfau_tb $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vunit) $(if $(
 	done; \
 	SUMMARY=$(BUILD)/summary dv/run_tests.sh $(BUILD)/tb/Vfau_tb $(TOP_LIST) \
 	  $(BUILD)/tb/logs || status=1; \
-	$(if $(DEFINES),,$(call home_lists,$(BUILD)/summary)) \
+	$(if $(DEFINES),$(call home_reduced_lists,$(BUILD)/summary),$(call home_lists,$(BUILD)/summary)) \
 	awk '{p += $$1; f += $$2} END {printf "%d passed, %d failed\n", p, f}' $(BUILD)/summary; \
 	exit $$status
 
@@ -153,6 +157,16 @@ for u in $(HOME_UNITS); do \
 	fi;
 endef
 
+# the reduced-size list, with its own known issues
+define home_reduced_lists
+SUMMARY=$(1) dv/run_tests.sh $(BUILD)/home/tb/Vfau_home_tb $(HOME_LIST) $(BUILD)/home/tb/logs || status=1; \
+	if grep -qs '^[a-z]' dv/tests/cases/home_reduced_known.list; then \
+	  echo "known issues, not counted:"; \
+	  dv/run_tests.sh $(BUILD)/home/tb/Vfau_home_tb dv/tests/cases/home_reduced_known.list \
+	    $(BUILD)/home/known | sed 's/^/  /' || true; \
+	fi;
+endef
+
 test-home: $(HOME_SIMS)
 	rm -f $(BUILD)/home/summary
 	mkdir -p $(BUILD)/home
@@ -161,7 +175,8 @@ test-home: $(HOME_SIMS)
 	awk '{p += $$1; f += $$2} END {printf "home: %d passed, %d failed\n", p, f}' $(BUILD)/home/summary; \
 	exit $$status
 
-# lint, elaboration, the unit lists and a short top-level list at the reduced sizes
+# lint, elaboration, the FAU's unit lists and a short top-level list of each block at the
+# reduced sizes
 reduced:
 	$(MAKE) --no-print-directory REDUCED=1 lint elab test
 
@@ -198,7 +213,8 @@ mutant-equiv:
 	MUTANT_TABLE=$(CURDIR)/dv/mutants/home_mutants.tsv FORMAL_TIMEOUT=$(HOME_EQUIV_TIMEOUT) \
 	  dv/mutants/equiv.sh $(BUILD)/mutants-home/equiv
 
-FORMAL_JOBS    ?= 4
+# a k-induction proof runs its base case and its induction step side by side
+FORMAL_JOBS    ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 FORMAL_TIMEOUT ?= 300
 
 formal:
@@ -206,7 +222,7 @@ formal:
 
 # coverage builds run one at a time with at most COV_JOBS threads each
 COV        := $(BUILD)/cov
-COV_JOBS   ?= 3
+COV_JOBS   ?= $(JOBS)
 COV_VFLAGS := $(filter-out -j $(JOBS),$(VFLAGS)) -j $(COV_JOBS) --coverage-line --coverage-user \
               dv/coverage.vlt
 
@@ -242,8 +258,18 @@ $(COV)/home/unit/%/Vunit: $(HOME_RTL_FILES) $(HOME_CHK_FILES) $(wildcard dv/unit
 	  -o Vunit -f dv/unit/home_$*/home_$*.f > $(COV)/home/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(COV)/home/unit/$*/build.log; exit 1; }
 
+# the FAU plugged into the home, its records shared out between the two blocks' figures
+$(COV)/home/plug/Vfau_home_fau_tb: $(PLUG_RTL_FILES) $(CHK_FILES) $(HOME_CHK_FILES) $(HOME_TB_FILES) $(TB_FILES) \
+                                  $(wildcard dv/home/plug/*) dv/coverage.vlt
+	mkdir -p $(COV)/home/plug
+	$(VERILATOR) --binary $(HOME_COV_VFLAGS) --top-module fau_home_fau_tb --Mdir $(COV)/home/plug -o Vfau_home_fau_tb \
+	  $(PLUG_RTL_FILES) -f dv/home/fau_tb.f $(CHK_FILES) $(HOME_CHK_FILES) dv/home/fau_home_cover.sv \
+	  > $(COV)/home/plug/build.log 2>&1 || { tail -40 $(COV)/home/plug/build.log; exit 1; }
+
+# every list of test runs here on the coverage builds, with the same pass criteria, so that
+# CI runs the lists once
 coverage: $(COV)/tb/Vfau_tb $(foreach u,$(UNITS),$(COV)/unit/$(u)/Vunit) $(COV)/home/tb/Vfau_home_tb \
-          $(foreach u,$(HOME_UNITS),$(COV)/home/unit/$(u)/Vunit)
+          $(foreach u,$(HOME_UNITS),$(COV)/home/unit/$(u)/Vunit) $(COV)/home/plug/Vfau_home_fau_tb
 	dv/coverage.sh $(COV) $(UNITS) -- $(HOME_UNITS)
 
 FLOW_MAKE = TMPDIR=/tmp $(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile \
