@@ -4,7 +4,10 @@ Gersau-FAU physical design
 The block is taken from RTL to routed layout by the OpenROAD flow scripts
 (``$FLOW_HOME``) on the ASAP7 platform. One ``syn/config.mk`` and one
 ``syn/constraint.sdc`` serve synthesis, layout and every run of ``make pnr``.
-Results and the make targets that measured them are in ``README.md``.
+The home node is built by the same flow from ``syn/home_config.mk``, which
+takes the settings of ``syn/config.mk`` with the home node's top, file list and
+macros, and from the same ``syn/constraint.sdc``. Results and the make targets
+that measured them are in ``README.md``.
 
 Constraints
 -----------
@@ -26,6 +29,40 @@ APB4 (``apb_fau_*``, ``fau_apb_*``)    900 ps             900 ps
 ``ready`` of a unit                    400 ps             \-
 =====================================  =================  =================
 
+The home node's units use the same rules. Its APB4 ports (``apb_home_*``,
+``home_apb_*``) are timed as those of the FAU, and ``home_ready`` as
+``ready``. The connections below pass a unit in the same cycle and are split
+into three or four parts.
+
+=============================  =================  =================
+Ports                          input delay (max)  output delay (max)
+=============================  =================  =================
+``table_ingress_req_ready``    1100 ps            1500 ps
+``ingress_table_req_valid``    1700 ps            900 ps
+``table_ingress_rb_rd_entry``  900 ps             1700 ps
+``ingress_table_rb_rd``        1700 ps            900 ps
+``ingress_table_ack_valid``    1800 ps            800 ps
+``ingress_table_ack``          1800 ps            800 ps
+``ingress_regs_req_event``     \-                 750 ps
+``mem_regs_read_event``        \-                 750 ps
+``mem_regs_write_event``       \-                 750 ps
+``unit_regs_events``           1850 ps            \-
+``table_data_fill_valid``      900 ps             1700 ps
+``table_data_fill``            900 ps             1700 ps
+``data_ingress_wb_ready``      1700 ps            900 ps
+``data_mem_wbuf_rd_ready``     1700 ps            900 ps
+``table_sf_update_valid``      500 ps             2100 ps
+``table_sf_update``            500 ps             2100 ps
+``sf_table_lookup_ready``      1700 ps            900 ps
+``ingress_sweep_mask``         800 ps             1800 ps
+``snoop_data_beat_valid``      600 ps             2000 ps
+``mem_data_beat_valid``        600 ps             2000 ps
+``data_mem_beat_ready``        1100 ps            1500 ps
+``data_snoop_beat_ready``      1100 ps            1500 ps
+``mem_table_read_done_valid``  1600 ps            1000 ps
+``mem_table_read_done_lte``    1600 ps            1000 ps
+=============================  =================  =================
+
 The minimum input delay is 40 ps and the minimum output delay -40 ps on every
 port.
 
@@ -41,6 +78,35 @@ top level, and its fan-out to the units is given 300 ps. The requests are
 banks and the requesters, and ``alu_store_rd_valid``, ``alu_store_rd_addr``,
 ``alu_store_wr_valid`` and ``alu_store_wr`` on the ALU. The grants are the
 matching ``*_gnt`` ports and ``store_alu_rd_gnt``.
+
+In the home node the line table's request ready passes ingress into the
+request valid (1000 ps in the table, 500 ps in ingress and 800 ps in the
+table), and the request buffer read leaves the table, reads the buffer in
+ingress and returns (800, 700 and 800 ps). A request, a CompAck or an agent
+ready at the block's ports passes ingress into the table or a counter of the
+register file in the same cycle, and the memory readies pass the memory
+interface into a counter. Of the 1200 ps that the block's port delay leaves
+inside the block, 450 ps go to ingress or the memory interface and 650 ps to
+the register file, or 400 ps to ingress and 600 ps to the table. A fill
+command reaches the write-back ready and the write buffer read ready of the
+data path (800, 700 and 800 ps). An update of the snoop filter blocks the
+lookup of its bank in the same cycle (400 ps in the table, 1100 ps in the
+snoop filter and 800 ps in the table). The sweep mask passes the table on its
+way to the snoop filter (700, 400 and 1200 ps). Memory and snoop beats take
+turns at the fill buffer, so each ready of the data path depends on the other
+source's valid, and a memory beat that is taken ends a read in the line
+table. That chain crosses four units: 500 ps in the snoop engine, 400 ps in
+the data path, 400 ps in the memory interface and 900 ps in the table, with
+300 ps of wire. The other events of the register file keep the default
+budget on the driving side and 650 ps in the register file.
+
+These connections were found on the reduced-size netlist of
+``make synth-home REDUCED=1`` by tracing the worst paths that enter and leave
+a unit in the same cycle and the worst path from each input port of the
+block, and the parts were set from the delays measured there. The request
+event is the tightest: from ``agent_home_req`` it takes 403 ps in ingress and
+624 ps in the counter of the register file before placement, which leaves
+47 ps and 26 ps of its two parts.
 
 The external delays are counted from the clock pin of one of the design's
 flops (``-reference_pin``), not from the ideal clock edge. In the block every
@@ -191,6 +257,15 @@ buffer limit 100%            hold repair on the ports of a module run
 incremental repair on        the repair after global routing sees routed
                              parasitics
 ===========================  ======================================================
+
+The home node is laid out the same way by ``make pnr-home``, one run per
+unit of the reduced-size build with the flow settings above. Its snoop filter
+keeps 64 ``fakeram7_128x64`` macros at the reduced size, because
+``fau_ram_1p`` maps every array to a macro and the reduced build only uses
+fewer rows of each. The line table (94,853 cells at the reduced size) is over
+the size of a run. Its transactions, CAMs and picks are separate modules, but
+the picks take their sizes from the table's parameters and the table keeps
+13,788 cells of its own, so the table has no run yet.
 
 ``repair_timing`` runs over both corners after clock tree synthesis and again
 after global routing. Setup is repaired where it is worst (WC) and hold where

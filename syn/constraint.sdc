@@ -47,11 +47,63 @@ input_delay 1700 [ports input $bank_grants]
 
 # APB4 answers in the access phase, so a transfer is timed like a bank request: 800 ps in the
 # bridge, 100 ps of wire, 700 ps in the register file, 100 ps of wire and 800 ps in the bridge
-input_delay 900 [ports input {apb_fau_*}]
-output_delay 900 [ports output {fau_apb_*}]
+input_delay 900 [ports input {apb_fau_* apb_home_*}]
+output_delay 900 [ports output {fau_apb_* home_apb_*}]
 
 # ready comes from one flop at the top level, which leaves it 300 ps for its fan-out
-input_delay 400 [ports input {ready}]
+input_delay 400 [ports input {ready home_ready}]
+
+# Home node: the line table's request ready passes ingress into the request valid, and the
+# request buffer read passes ingress back to the table. The table takes 1000 ps for the ready
+# and 800 ps for the entry, ingress 500 and 700 ps.
+output_delay 1500 [ports output {table_ingress_req_ready}]
+input_delay 1100 [ports input {table_ingress_req_ready}]
+output_delay 900 [ports output {ingress_table_req_valid}]
+input_delay 1700 [ports input {ingress_table_req_valid}]
+output_delay 1700 [ports output {table_ingress_rb_rd_entry*}]
+input_delay 900 [ports input {table_ingress_rb_rd_entry*}]
+output_delay 900 [ports output {ingress_table_rb_rd*}]
+input_delay 1700 [ports input {ingress_table_rb_rd*}]
+
+# A request, a CompAck or an agent ready at the block's ports reaches the table or a counter
+# of the register file in the same cycle, as do the memory readies. The 1200 ps inside the
+# block are split into 450 ps in ingress or the memory interface and 650 ps in the register
+# file, or 400 ps in ingress and 600 ps in the table.
+output_delay 750 [ports output {ingress_regs_req_event mem_regs_read_event mem_regs_write_event}]
+input_delay 1850 [ports input {unit_regs_events*}]
+output_delay 800 [ports output {ingress_table_ack*}]
+input_delay 1800 [ports input {ingress_table_ack*}]
+
+# a fill command reaches the write-back ready and the write buffer read ready of the data
+# path in the same cycle: 800 ps in the table, 700 ps in the data path and 800 ps in ingress
+# or the memory interface
+output_delay 1700 [ports output {table_data_fill*}]
+input_delay 900 [ports input {table_data_fill*}]
+output_delay 900 [ports output {data_ingress_wb_ready data_mem_wbuf_rd_ready}]
+input_delay 1700 [ports input {data_ingress_wb_ready data_mem_wbuf_rd_ready}]
+
+# an update of the snoop filter blocks its lookup in the same cycle: 400 ps in the table,
+# 1100 ps in the snoop filter and 800 ps back in the table
+output_delay 2100 [ports output {table_sf_update*}]
+input_delay 500 [ports input {table_sf_update*}]
+output_delay 900 [ports output {sf_table_lookup_ready}]
+input_delay 1700 [ports input {sf_table_lookup_ready}]
+
+# the sweep mask passes the table on its way to the snoop filter: 700 ps in ingress, 400 ps
+# in the table and 1200 ps in the snoop filter
+output_delay 1800 [ports output {ingress_sweep_mask*}]
+input_delay 800 [ports input {ingress_sweep_mask*}]
+
+# Memory and snoop beats take turns at the fill buffer, and each ready of the data path
+# depends on the other source's valid. A memory beat that is taken ends a read in the line
+# table, so the longest chain crosses four units: 500 ps in the snoop engine or memory
+# interface, 400 ps in the data path, 400 ps in the memory interface and 900 ps in the table.
+output_delay 2000 [ports output {snoop_data_beat_valid mem_data_beat_valid}]
+input_delay 600 [ports input {snoop_data_beat_valid mem_data_beat_valid}]
+output_delay 1500 [ports output {data_mem_beat_ready data_snoop_beat_ready}]
+input_delay 1100 [ports input {data_mem_beat_ready data_snoop_beat_ready}]
+output_delay 1000 [ports output {mem_table_read_done*}]
+input_delay 1600 [ports input {mem_table_read_done*}]
 
 # rst_n is asserted asynchronously and released through the reset synchronizer, so its path
 # into the synchronizer needs no timing
