@@ -37,7 +37,7 @@ endif
 VFLAGS     := --timing --assert -Wno-fatal -Irtl -CFLAGS -O1 --timescale 1ns/1ps \
               --x-assign unique --x-initial unique $(DEFINES) -j $(JOBS)
 
-.PHONY: lint-home elab-home test-home synth-home
+.PHONY: lint-home elab-home test-home synth-home pnr-home
 .PHONY: all lint elab test test-top test-unit reduced model synth pnr gates mutants mutant-equiv formal clean
 
 all: lint elab test
@@ -283,6 +283,25 @@ pnr:
 	    $(PNR_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_figures.tcl RUN_LOG_NAME_STEM=figures; } || status=1; \
 	done; \
 	syn/pnr_report.py $(addprefix $(BUILD)/pnr/,$(PNR_RUNS)) || status=1; \
+	exit $$status
+
+# layout runs of the home node's reduced-size build, one unit each, one after another, smallest
+# first; the line table is over 40,000 cells at the reduced size and is left out
+PNR_HOME_RUNS ?= fau_home_regs fau_home_mem fau_home_data fau_home_ingress fau_home_snoop \
+                 fau_home_sf
+PNR_HOME_MAKE  = TMPDIR=/tmp $(MAKE) -C $(BUILD)/pnr-home/$$run -f $(FLOW_HOME)/Makefile \
+                 DESIGN_CONFIG=$(CURDIR)/syn/home_config.mk WORK_HOME=. NUM_CORES=$(PNR_CORES) \
+                 FAU_REDUCED=1 DESIGN_NAME=$$run
+
+pnr-home:
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
+	status=0; \
+	for run in $(PNR_HOME_RUNS); do \
+	  rm -rf $(BUILD)/pnr-home/$$run && mkdir -p $(BUILD)/pnr-home/$$run; \
+	  { $(PNR_HOME_MAKE) finish && \
+	    $(PNR_HOME_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_figures.tcl RUN_LOG_NAME_STEM=figures; } || status=1; \
+	done; \
+	syn/pnr_report.py $(addprefix $(BUILD)/pnr-home/,$(PNR_HOME_RUNS)) || status=1; \
 	exit $$status
 
 # gate-level runs of the reduced-size netlist: two top-level tests in Verilator and the reset
