@@ -89,6 +89,7 @@ make lint elab mutants coverage formal test reduced
 | `synth-home` | synthesis of the home node, as `synth` does for the FAU (outside CI) |
 | `synth`     | OpenROAD flow synthesis for ASAP7, timing before placement, paths between units and cells per unit (outside CI) |
 | `pnr`       | OpenROAD flow layout of the reduced-size build, one run per module, and the figures of every run (outside CI) |
+| `pnr-home`  | the same for the home node's reduced-size build, one run per unit (outside CI) |
 | `gates`     | the reduced-size netlist in two top-level tests and a reset from unknown state (outside CI) |
 
 ## Results
@@ -393,6 +394,47 @@ Macros count as cells.
 | `fau_home_regs` | 5,401 | 693 | 0 | 719.0 |
 | `fau_home_top` | 599,354 | 61,684 | 72 | 97,877.5 |
 
+### Layout runs
+
+The reduced-size home node synthesizes to 201,557 cells with 72 macros
+(`make synth-home REDUCED=1`), too many for one layout run. `make pnr-home`
+lays it out unit by unit through the same flow, from `syn/home_config.mk` and
+`syn/constraint.sdc`, one run after another, and prints the figures of every
+run as `make pnr` does. `PNR_HOME_RUNS` selects runs. The ports of each run
+carry the budgets of `syn/constraint.sdc`, so the parts of a path between
+units add up to the period with 100 ps of wire per crossing
+(`doc/physical.rst`). The snoop filter's run holds its tag, state and
+presence arrays in 64 `fakeram7_128x64` macros through `fau_ram_1p`, of which
+the reduced build uses 4 rows each. The line table has 94,853 cells at the
+reduced size, more than a run takes, and its submodules are parameterized by
+the table, so it is not in the default list and has no run.
+
+Cells per unit before placement at the reduced size, from
+`make synth-home REDUCED=1` on this release. Macros count as cells.
+
+| unit | cells | flops | macros | area (um2) |
+|------|------:|------:|-------:|-----------:|
+| `fau_home_ingress` | 12,482 | 2,045 | 0 | 1,682.7 |
+| `fau_home_table` | 94,853 | 6,427 | 0 | 10,757.1 |
+| `fau_home_sf` | 31,490 | 4,425 | 64 | 26,175.7 |
+| `fau_home_snoop` | 28,700 | 3,846 | 0 | 3,810.5 |
+| `fau_home_data` | 12,778 | 2,410 | 8 | 3,672.6 |
+| `fau_home_mem` | 15,727 | 3,103 | 0 | 2,294.0 |
+| `fau_home_regs` | 5,489 | 693 | 0 | 710.4 |
+| `fau_home_top` | 201,557 | 22,960 | 72 | 49,109.6 |
+
+Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
+
+| run | attempts | how far it got | figures | clean |
+|-----|---------:|----------------|---------|-------|
+| `fau_home_regs` | 0 | not started, the machine's layout slot was taken by the FAU's runs | | not run |
+| `fau_home_mem` | 0 | not started | | not run |
+| `fau_home_data` | 0 | not started | | not run |
+| `fau_home_ingress` | 0 | not started | | not run |
+| `fau_home_snoop` | 0 | not started | | not run |
+| `fau_home_sf` | 0 | not started | | not run |
+| `fau_home_table` | 0 | not started, over 40,000 cells at the reduced size | | not run |
+
 ### Known issues
 
 - The FAU's random-lines target does not hold through the home node: 0.418
@@ -447,8 +489,21 @@ Macros count as cells.
   and 7) and do not reach a full line table. The order among several waiters
   of one set, the snoop engine, the data path, ingress and the register file
   have no proof. The FAU-plugged testbench is not part of the coverage run.
-- The home node has no layout run, and `make reduced` runs only its lint and
-  elaboration at the reduced size. Its reduced-size list
+- The home node has no finished layout run. `make pnr-home` was added with
+  the port budgets of its units, and none of its runs has been made. The
+  line table (94,853 cells at the reduced size) is over the size of a run and
+  has no run at all, because its picks take their sizes from the table and
+  the table keeps 13,788 cells of its own.
+- The request event of ingress is fed in the same cycle from the request
+  channel's ports and counted in the register file. Before placement the
+  path from `agent_home_req` to the request counter
+  (`u_regs/count_q[158]`) has +139.2 ps of slack in the whole reduced-size
+  block (`make synth-home REDUCED=1`), and its budget leaves 47 ps in ingress
+  and 26 ps in the register file, so the runs of ingress and the register
+  file are expected to fail setup on it. A register on the event would
+  remove the path.
+- `make reduced` runs only the home node's lint and elaboration at the
+  reduced size. Its reduced-size list
   `dv/tests/cases/home_reduced.list` is run only by hand, and its last run
   (18 of 18 passed) was made before the cuts at the unit boundaries and the
   last reset changes.
