@@ -100,6 +100,11 @@ test: $(BUILD)/tb/Vfau_tb $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vunit) \
 	for u in $(UNITS); do \
 	  SUMMARY=$(BUILD)/summary dv/run_tests.sh $(BUILD)/unit/$$u/Vunit dv/tests/cases/$$u.list \
 	    $(BUILD)/unit/$$u/logs || status=1; \
+	  if grep -qs '^[a-z0-9]' dv/tests/cases/$${u}_known.list; then \
+	    echo "known issues of the $$u unit, not counted:"; \
+	    dv/run_tests.sh $(BUILD)/unit/$$u/Vunit dv/tests/cases/$${u}_known.list \
+	      $(BUILD)/unit/$$u/known | sed 's/^/  /' || true; \
+	  fi; \
 	done; \
 	SUMMARY=$(BUILD)/summary dv/run_tests.sh $(BUILD)/tb/Vfau_tb $(TOP_LIST) \
 	  $(BUILD)/tb/logs || status=1; \

@@ -360,7 +360,7 @@ bind fau_home_ingress fau_home_ingress_cover u_fau_home_ingress_cover (
     .req_valid                  (agent_home_req_valid),
     .req_agent                  (agent_home_req.agent),
     .agent_ready                (agent_home_ready),
-    .hold_abandon               (hold_abandon),
+    .hold_abandon               (open_abandon),
     .wbuf_full_wait             (agent_home_wb_valid && open_q &&
                                  (wb_need_q > data_ingress_wbuf_free)),
     .ack_gone_passed            (ingress_table_ack_valid && table_ingress_ack_ready &&
