@@ -170,7 +170,9 @@ design through ``syn/elab_reduced.ys``, and places every build under
 ``build/reduced``. The unit testbenches run their own lists unchanged, and the
 top level runs the short list ``dv/tests/cases/top_reduced.list``: random
 tests, ``directed_amoadd`` and five directed tests whose sizes follow the
-build. The reference model and the testbenches take their sizes from
+build. The home node's top-level testbench runs
+``dv/tests/cases/home_reduced.list`` at the reduced sizes of
+``fau_home_pkg``. The reference model and the testbenches take their sizes from
 ``fau_pkg``.
 
 No unit test case is left out at reduced size. A few stimulus figures and
@@ -857,7 +859,7 @@ the FAU's coverage builds, runs every line of ``home.list`` and
 files on their own. Only ``rtl/fau_home_*.sv`` is counted for the home node.
 The wrappers that both blocks use (``fau_ram_1p``, ``fau_ram_1r1w``,
 ``fau_fifo``, ``fau_rr_arb``, ``fau_reset_sync``) are counted with the FAU,
-from the FAU's runs only.
+from the FAU's instances only.
 
 Before the final merge the instance path and the parameter values are
 removed from every point. A statement of ``fau_home_table_txn.sv`` is
@@ -878,10 +880,14 @@ cannot be read, or an overall line or branch figure of either block under
 90%. Annotated sources of the home node are written to
 ``build/cov/report/home/annotated``.
 
-The testbench with the FAU plugged in (``fau_home_fau_tb``) and the known-issue
-lists are not run for coverage. The plugged build compiles both blocks with
-coverage and is the largest build of the project, so it was left out to keep
-the CI run short.
+The testbench with the FAU plugged in (``fau_home_fau_tb``) is built with
+coverage too and runs ``home_fau.list``. Each of its points goes to the block
+whose instance holds it (``dut`` to the FAU, ``u_home`` to the home node)
+before the instance path is removed. The known-issue lists run on the
+coverage builds and are reported without being counted, and their coverage
+files are not merged. ``make coverage`` thus runs every list of ``make test``
+with the same pass criteria and prints the same summary line, and CI runs it
+in place of ``make test``.
 
 Results
 ~~~~~~~

@@ -64,17 +64,59 @@ and the testbench, proofs and cover points in `doc/verification.rst`.
 
 The tools are those of the project's machine image: Verilator 5.052, Yosys
 with `read_slang`, slang, and for `make model` the Debian package rumur, which
-the target installs if it is missing. Where ccache is installed the simulators'
-C++ is compiled through it, which lets each planted fault of `make mutants`
-recompile only the part of the model that it changes. `dv/run_tests.sh` runs
-the cases of a list side by side, half as many as the machine has cores unless
-`TEST_JOBS` says otherwise. `.ci/run` installs ccache, runs `lint` and `elab`,
-and then three groups of targets in parallel (`test` then `mutants`,
-`coverage` then `formal`, and `reduced`).
+the target installs if it is missing. Every target takes its parallelism from
+`nproc`. Builds use `JOBS` threads, `dv/run_tests.sh` runs one case per core
+unless `TEST_JOBS` says otherwise, `make mutants` builds and runs one planted
+fault per core (`MUTANT_WORKERS`), and `make formal` runs one proof per two
+cores (`FORMAL_JOBS`), because a k-induction proof runs its base case and its
+induction step side by side. Where ccache is installed the simulators' C++ is
+compiled through it. A planted fault changes the model's header, which every
+generated file includes, so each mutant build compiles its whole model, and
+`make mutants` compiles at `-O0`, which costs less than optimizing a model
+for its one short test.
+
+`.ci/run` installs ccache, runs `lint` and `elab`, and then `coverage`,
+`mutants`, `formal` and `reduced` one after another, each on every core.
+`make coverage` runs every list of `make test`, known-issue lists included,
+on the coverage builds with the same pass criteria and the same summary line,
+so it stands as the test run of CI, and each list runs once. The coverage
+builds keep the assertions on, and the performance figures are counted in
+cycles. `make test` runs the same lists on the plain builds.
 
 ```
-make lint elab mutants coverage formal test reduced
+make lint elab coverage mutants formal reduced
 ```
+
+`.ci/run` must finish within two hours on a machine with two cores, which
+leaves it at most about 180 core-minutes of CPU time (user plus system). The
+figures below were measured with `/usr/bin/time` on 2026-12-21, on an
+eight-core machine shared with other work, so CPU time is the figure that
+counts and wall times are inflated. A whole `.ci/run` of this release was not
+measured. Before this change `lint` took 0.3 core-minutes, `elab` 1.5 and
+`reduced` 10.9. The simulator builds that the change touches cost:
+
+| build (one run of Verilator and the C++ compiler) | CPU time at `-O1` | CPU time at `-O0` |
+|---------------------------------------------------|------------------:|------------------:|
+| FAU top-level testbench, planted fault applied    | 204 s             | 124 s             |
+| home node top-level testbench                     | 424 s             | 165 s             |
+| store unit testbench                              | 87 s              | 49 s              |
+| snoop filter unit testbench                       | 324 s             | 110 s             |
+| home node top-level testbench, reduced size       | 189 s             | -                 |
+
+A test at `-O0` runs about six times longer than at `-O1` (`rand_few_lines`
+seed 11, 11 s and 67 s), which the mutant runs accept because their tests are
+short and a killed run stops at its first failure. With ccache, a rebuild of
+an unchanged model hit every compile, but a model with a planted fault hit
+only the 4 runtime files of 15, and with inlining and file grouping off
+(`-fno-inline --output-groups 0`) 4 of 253, while its first build took twice
+as long.
+
+Pinned to two cores, the changed targets were stopped before they finished.
+`make coverage` took 37 core-minutes for its five builds before the
+FAU-plugged one and part of that one, and had not reached its list runs.
+`make mutants` took 36 core-minutes for the five equivalence proofs, the
+baselines and 25 of the 29 FAU rows that run (all killed), and had not reached
+the home node's rows.
 
 | target      | what it does                                                     |
 |-------------|------------------------------------------------------------------|
@@ -83,8 +125,8 @@ make lint elab mutants coverage formal test reduced
 | `test`      | top-level and unit testbenches of both blocks, every list of `dv/tests/cases/` for the shipped build, and the known-issue lists `home_known.list` and `home_fau_known.list`, which it runs and reports without counting |
 | `mutants`   | the planted faults of `dv/mutants/mutants.tsv` (FAU) and `dv/mutants/home_mutants.tsv` (home node), each on a copy of `rtl/`, and the equivalence proof of each waived one (`mutant-equiv`) |
 | `formal`    | SymbiYosys proofs of `dv/formal/*.sby` at reduced sizes |
-| `coverage`  | line and branch coverage of `rtl/` over every test list, at least 90% |
-| `reduced`   | `lint` and `elab` of both blocks, the FAU's unit lists and `dv/tests/cases/top_reduced.list` on the reduced-size build (`REDUCED=1`, in `build/reduced`) |
+| `coverage`  | every list of `test` on builds with coverage, the FAU-plugged testbench included, and line and branch coverage of `rtl/` over them, at least 90% |
+| `reduced`   | `lint` and `elab` of both blocks, the FAU's unit lists, `dv/tests/cases/top_reduced.list` and `dv/tests/cases/home_reduced.list` on the reduced-size build (`REDUCED=1`, in `build/reduced`) |
 | `model`     | the four Murphi models, two of each block (outside CI)           |
 | `synth-home` | synthesis of the home node, as `synth` does for the FAU (outside CI) |
 | `synth`     | OpenROAD flow synthesis for ASAP7, timing before placement, paths between units and cells per unit (outside CI) |
@@ -104,7 +146,7 @@ the requirements.
 | snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 15, and 15 with background traffic | `make test` (perf_snoop_latency) |
 | snoop next to a hot row in one of its banks, worst of 12 snoops, cycles to the last answer beat | at most 24 | 15 and 17 (seeds 291 and 296) | `make test` (hot_row_bank) |
 | top-level and unit tests, shipped build | all pass | 98 passed, 0 failed | `make test` |
-| unit tests and short top-level list, reduced build | all pass | 38 passed, 0 failed | `make reduced` |
+| unit tests and short top-level lists of both blocks, reduced build | all pass | 38 passed, 0 failed of the FAU's lists, and 18 passed, 0 failed of `home_reduced.list`, run apart | `make reduced` |
 | SymbiYosys proofs, reduced build | all pass | 16 passed, 0 failed (14 unbounded, 2 bounded) | `make formal` |
 | planted faults | at most two waived | 29 killed, 1 proved equivalent (M26) | `make mutants` |
 | RTL line coverage | at least 90% | 99.1% (465 of 469) | `make coverage` |
@@ -446,12 +488,8 @@ Macros count as cells.
 - Of the home node's proofs, the two of the line table are bounded (depths 9
   and 7) and do not reach a full line table. The order among several waiters
   of one set, the snoop engine, the data path, ingress and the register file
-  have no proof. The FAU-plugged testbench is not part of the coverage run.
-- The home node has no layout run, and `make reduced` runs only its lint and
-  elaboration at the reduced size. Its reduced-size list
-  `dv/tests/cases/home_reduced.list` is run only by hand, and its last run
-  (18 of 18 passed) was made before the cuts at the unit boundaries and the
-  last reset changes.
+  have no proof.
+- The home node has no layout run.
 - Both home protocol models are small (three agents and two lines, one set
   of two ways), and leave out beats, memory order, the write buffer, the home
   reset and the order among several waiters of one set
