@@ -159,7 +159,7 @@ it completed, from the flow's reports.
 | `fau_ingress` | 1 | finished | 14,055 cells, 9 macros, core 8,940 um2, 43.2% utilization; WC setup +436.1, WC hold +73.1, BC setup +725.3, BC hold +1.6 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
 | `fau_regs` | 1 | finished | 20,711 cells, no macro, core 5,888 um2, 44.5% utilization; WC setup +362.9, WC hold +46.0, BC setup +658.7, BC hold +12.7 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
 | `fau_sync` | 1 | detailed routing, not finished when this release was made | | not finished |
-| `fau_egress` | 1 | placement, not finished when this release was made | | not finished |
+| `fau_egress` | 2 | detailed routing: the router of the second attempt was stopped by the machine running out of memory at 10% of its first pass, and its restart from the stored global routing had not finished when this release was made | after global routing 18,335 cells, 42.1% utilization of a 6,190 um2 core, worst setup slack +431.0 ps and worst hold slack +20.0 ps, no setup or hold violation, no hold buffer | not finished |
 
 The nine runs below were laid out before the current constraints, with 500 ps
 of external delay on every port counted from the ideal clock edge, and their
@@ -254,8 +254,12 @@ requirements.
     hour, and no such window was left.
   - Of the nine runs clean under the earlier port delays, `fau_ingress`,
     `fau_regs` and `fau_agent` were run again (see Layout runs), and
-    `fau_sync` and `fau_egress` were started but had not finished when this
-    release was made. After clock tree synthesis the agent's run failed setup
+    `fau_sync` was started but had not finished when this release was made.
+    `fau_egress` missed after two attempts: the first had not finished when
+    the last release was made, and in the second the detailed router was
+    killed when the machine ran out of memory. Its best figures are those
+    after global routing, with no setup or hold violation (worst setup slack
+    +431.0 ps, worst hold slack +20.0 ps). After clock tree synthesis the agent's run failed setup
     by 362.2 ps on `agent_store_fill_valid`, an end of the agent-to-fill
     connection, which the agent's slices of this release now fit. The runs
     of the scheduler, the ALU and the tags hold ends of the six connections
