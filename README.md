@@ -412,9 +412,9 @@ Macros count as cells.
   headers are queued in the data path and the fill and snoop senders register
   the agent ready, and the data path synthesized alone has at least +407 ps
   on its paths to the fill port. A run of `make synth-home` on the cut RTL,
-  before the two changes below, was started and was still mapping the line
-  table after more than 90 minutes when this release was made, so it gave no
-  timing report. Paths that the earlier run also showed and that the cuts do
+  before the two changes below, was started and was still in technology
+  mapping after two hours when this release was made, so it gave no timing
+  report. Paths that the earlier run also showed and that the cuts do
   not touch are expected to remain in the line table: its write-back CAM
   match (-867.1 ps) and its header stage into the transactions (-458 to -368
   ps). Two paths of the earlier run have been changed in the RTL since and
