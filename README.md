@@ -415,8 +415,8 @@ Macros count as cells.
   before the two changes below, gave -695.8 ps worst setup slack (626,256
   cells, 72 macros, about two hours). Its failing crossings are the line
   table's update into the snoop filter (-695.8 ps, from the update pick's
-  valid through the compare stage's hazard check and join into the waiting
-  list's links) and ingress into the line table (-603.8 ps). Paths that the earlier run also showed and that the cuts do
+  valid through the bank busy mask and the waiting list's issue arbiter into
+  its links) and ingress into the line table (-603.8 ps). Paths that the earlier run also showed and that the cuts do
   not touch are expected to remain in the line table: its write-back CAM
   match (-867.1 ps) and its header stage into the transactions (-458 to -368
   ps). Two paths of the earlier run have been changed in the RTL since and
