@@ -473,21 +473,23 @@ those of ``dv/tests/cases/home.list`` unless named otherwise.
        line table's header stage (in the test, a write-back of a line that O
        never held), so R's transaction stops waiting for R's header and
        removes R, and R's data never reaches memory.
-     - Open. The transaction must go on waiting for the requester's header
-       while headers of other agents wait.
-     - reset_overlap_other_wb (``dv/tests/cases/home_known.list``, fails with
-       seeds 1 to 3), reset_wb_after_ack, reset_wb_queued
+     - The transaction goes on waiting for the requester's header. A header
+       of another agent for the line is not held during the wait and is
+       dropped at once, as it would find no owner after the update.
+     - reset_overlap_other_wb, reset_wb_after_ack, reset_wb_queued, and the
+       message model ``fau_home_node`` with the header queue and stage
    * - HREV-3
      - major
      - R's write-back overtakes its CompAck and is kept. The CompAck is taken
        behind another that waits for its error report, and R resets while it
        waits in ingress's CompAck queue. The queue drops it, and the kept
        write-back is released unwritten although the home took the CompAck.
-     - Open. A CompAck taken before its agent's ready fell must count as
-       arrived wherever it waits.
-     - reset_ack_queued and reset_ack_leaving_queue
-       (``dv/tests/cases/home_known.list``, both fail with seeds 1 to 3),
-       reset_ack_at_accept
+     - A CompAck taken before its agent's ready fell counts as arrived
+       wherever it waits. Ingress passes it on to the line table marked as
+       gone, and a reset requester's transaction does not end its collection
+       while its CompAck is still on the way.
+     - reset_ack_queued, reset_ack_leaving_queue, reset_ack_at_accept, and
+       HOME-NODE-3 of the message model ``fau_home_node``
    * - HREV-4
      - major
      - The FAU runs random lines through the home, nearly all misses. Every

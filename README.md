@@ -160,8 +160,12 @@ the requirements.
 | gate-level netlist, reduced size, `directed_amoadd` seed 1 and `rand_amoadd_few_lines` seed 11 | pass | not run on this release, both passed on the RTL before the scheduler, store and agent changes of the last two releases | `make gates` |
 | gate-level netlist from unknown state, control outputs after reset | known on every cycle | known on every cycle, `fau_ready` set | `make gates` |
 
-The figures were measured on this release, except the two gate-level tests
-in Verilator. `make model`, `make synth` and `make gates` were run again after
+The simulation figures were measured on this release. `make synth` and
+`make gates` were not run again after the store's snoop bank hold of this
+release, and the two gate-level tests in Verilator were not run on the last
+netlist either. `make model` was run on this release and gave the state
+counts above for the FAU's two models. `make model`, `make synth` and
+`make gates` were run in the last release after
 the changes to the ALU's stall, the bank ranking, the scheduler's issue
 cancel, the partial sums' merge answer and the agent's slices. The models gave
 the same state counts as before. The worst setup slack of `make synth` went
@@ -297,7 +301,8 @@ requirements.
     hour, and no such window was left.
   - Of the nine runs clean under the earlier port delays, `fau_ingress`,
     `fau_regs` and `fau_agent` were run again (see Layout runs), and
-    `fau_sync` was started but had not finished when this release was made.
+    `fau_sync` was started in the last release and had not finished, and
+    was not run again on this one.
     `fau_egress` missed after two attempts: the first had not finished when
     the last release was made, and in the second the detailed router was
     killed when the machine ran out of memory. Its best figures are those
@@ -420,23 +425,21 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | message model `fau_home_node` | no violation | 443,682 states, no error | `make model` |
 | pipeline model `fau_home_pipe` | no violation | 541,176 states, no error | `make model` |
 | planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 24 killed, 5 proved equivalent (M08, M12, M14, M20, M31), 1 survives and is left out of the run (M33, see Known issues); M27 and M33 from `dv/mutants/run.sh` with those two rows, M08 from its proof run by hand, the others from the last whole run | `make mutants` |
-| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -1,915.9 ps (599,354 cells, 72 macros) on the RTL before the cuts at the unit boundaries, not measured since (missed, see Known issues) | `make synth-home` |
+| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -695.8 ps (626,256 cells, 72 macros), measured on the RTL before this release's line table split, reset fixes, snoop filter and register file changes (missed, see Known issues) | `make synth-home` |
 
-Cells per unit before placement, from `make synth-home` at the shipped size,
-run on the RTL before the cuts at the unit boundaries, the reset changes of
-the line table and the last changes to the miss latency path and the sweep.
-Macros count as cells.
+Cells per unit before placement, from the same run of `make synth-home` at
+the shipped size. Macros count as cells.
 
 | unit | cells | flops | macros | area (um2) |
 |------|------:|------:|-------:|-----------:|
-| `fau_home_ingress` | 31,040 | 2,912 | 0 | 3,621.2 |
-| `fau_home_table` | 336,640 | 23,478 | 0 | 38,513.7 |
-| `fau_home_sf` | 74,646 | 11,354 | 64 | 32,345.6 |
-| `fau_home_snoop` | 95,942 | 12,333 | 0 | 12,480.6 |
-| `fau_home_data` | 13,368 | 2,414 | 8 | 3,887.5 |
-| `fau_home_mem` | 42,279 | 8,489 | 0 | 6,303.2 |
-| `fau_home_regs` | 5,401 | 693 | 0 | 719.0 |
-| `fau_home_top` | 599,354 | 61,684 | 72 | 97,877.5 |
+| `fau_home_ingress` | 36,095 | 3,839 | 0 | 4,298.9 |
+| `fau_home_table` | 358,962 | 23,606 | 0 | 40,561.7 |
+| `fau_home_sf` | 69,875 | 11,354 | 64 | 31,714.1 |
+| `fau_home_snoop` | 100,451 | 12,350 | 0 | 13,025.8 |
+| `fau_home_data` | 13,081 | 2,481 | 8 | 3,917.6 |
+| `fau_home_mem` | 41,703 | 8,489 | 0 | 6,257.1 |
+| `fau_home_regs` | 6,051 | 693 | 0 | 766.7 |
+| `fau_home_top` | 626,256 | | 72 | |
 
 ### Layout runs
 
