@@ -1083,12 +1083,12 @@ Point                                 Module                          Reached wh
                                                                                                                 reset_agent_mid_traffic
 ``reset_owner_before_wb``             ``fau_home_cover``              the owner resets after a miss, before     reset_owner_wb_pending
                                                                       its write-back
-``reset_requester_late_compack``      ``fau_home_cover``              a CompAck arrives for a requester that    not measured, added after the run
+``reset_requester_late_compack``      ``fau_home_cover``              a CompAck arrives for a requester that    reset_ack_queued and 1 more
                                                                       was already reset
-``reset_requester_other_wb``          ``fau_home_cover``              another agent's write-back of the line    not measured, added after the run
+``reset_requester_other_wb``          ``fau_home_cover``              another agent's write-back of the line    reset_overlap_other_wb
                                                                       is dropped while the entry waits for its
                                                                       reset requester's write-back
-``reset_compack_queued``              ``fau_home_ingress_cover``      a CompAck whose agent reset while it      not measured, added after the run
+``reset_compack_queued``              ``fau_home_ingress_cover``      a CompAck whose agent reset while it      reset_ack_queued and 1 more
                                                                       waited in ingress goes to the line table
 ``reset_half_wb_dropped``             ``fau_home_ingress_cover``      beat 0 of a write-back is held in         reset_half_wb
                                                                       ingress when its agent resets
@@ -1103,9 +1103,8 @@ Point                                 Module                          Reached wh
                                                                       rises or the next                         reset_first_cycle
 ``request_queue_at_reset``            ``fau_home_skid_cover``         a request waits in ingress's request      reset_request_in_skid,
                                                                       skid queue when its agent's ready falls   reset_requester_at_accept
-``ack_queue_at_reset``                ``fau_home_skid_cover``         the same for a CompAck in the CompAck     reset_ack_queued and
-                                                                      queue                                     reset_ack_leaving_queue, both in
-                                                                                                                ``home_known.list``
+``ack_queue_at_reset``                ``fau_home_skid_cover``         the same for a CompAck in the CompAck     reset_ack_queued,
+                                                                      queue                                     reset_ack_leaving_queue
 ``wb_queue_at_reset``                 ``fau_home_ingress_wb_cover``   a whole write-back waits in ingress when  reset_wb_after_ack,
                                                                       its agent's ready falls                   reset_overlap_other_wb
 ``header_queue_at_reset``             ``fau_home_data_cover``         the oldest write-back header of the       reset_wb_after_ack, reset_wb_queued,
@@ -1114,7 +1113,7 @@ Point                                 Module                          Reached wh
 ``request_stage_at_reset``            ``fau_home_table_stage_cover``  a request is in the line table's request  reset_requester_at_accept
                                                                       stage when the table sees its agent's
                                                                       ready fall
-``ack_stage_at_reset``                ``fau_home_table_stage_cover``  the same for a CompAck in the CompAck     not reached
+``ack_stage_at_reset``                ``fau_home_table_stage_cover``  the same for a CompAck in the CompAck     reset_ack_leaving_queue
                                                                       stage
 ``header_stage_at_reset``             ``fau_home_table_stage_cover``  the same for a write-back header in the   reset_wb_after_ack, reset_wb_queued,
                                                                       header stage                              reset_overlap_other_wb
@@ -1130,11 +1129,7 @@ The points of messages that wait when their agent's ready falls
 from the ports of the units, by small models of what each queue or stage
 holds, so that they need no signal inside a unit. They were added after the
 run of the figures above. The tests named for them are those that reached
-them in runs of the coverage build of ``fau_home_tb`` with the reset tests
-only. ``ack_queue_at_reset`` is reached only by tests of
-``home_known.list``, which ``make coverage`` does not run, and
-``ack_stage_at_reset`` by no test. Both are listed in
-``dv/home_cover_exclude.txt`` with the mark ``known:``.
+them in the coverage run of CI on this release.
 
 ``reset_owner_before_snoop`` needs the owner's ready to fall between the
 transaction's decision and the grant of its snoop job, which happen in the
