@@ -197,7 +197,7 @@ model:
 
 # home rows that survive their test and have neither a catching test nor a proof yet; they are
 # listed as known issues and left out of the run
-HOME_MUTANTS_OPEN := M33
+HOME_MUTANTS_OPEN :=
 HOME_MUTANTS_RUN   = $(filter-out $(HOME_MUTANTS_OPEN),$(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ {print $$1}' \
                        dv/mutants/home_mutants.tsv))
 

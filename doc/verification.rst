@@ -238,14 +238,14 @@ at most two.
 Result          FAU                             home node
 ==============  ==============================  ==================================
 killed          29                              24
-equivalent      1 (M26, ``fau_agent_equiv``)    5 (M08, ``fau_home_table_equiv``,
+equivalent      1 (M26, ``fau_agent_equiv``)    6 (M08, ``fau_home_table_equiv``,
                                                 M12 and M14,
                                                 ``fau_home_table_txn_equiv``, M20,
                                                 ``fau_home_sf_sweep_equiv``, M31,
-                                                ``fau_home_data_fill_equiv``)
+                                                ``fau_home_data_fill_equiv``, M33,
+                                                ``fau_home_sf_wait_equiv``)
 waived          0                               0
-survived        0                               1 (M33), left out of the run as
-                                                a known issue
+survived        0                               0
 ==============  ==============================  ==================================
 
 M27 inverts the line compare that holds a memory read behind a tracked write
@@ -254,13 +254,27 @@ write, so M27 is caught by ``reread_behind_write``, in which another agent
 asks for a line right after its owner's dirty write-back, while the memory
 refuses the write, while it holds the write for 400 cycles without a
 response, and in the write-back's own cycle. The memory interface's checker
-fails on the mutant. One row survives its test and has neither a catching
-test nor a proof. M33 leaves a served waiter's flag set in the snoop
-filter's waiting list, and the unit testbench does not see it, also not in
-``waiter_again``, where eleven entries share the eight ways of one set and
-each waits again after it was served, with ways freed singly, in pairs and
-beside new lookups. It is listed in ``HOME_MUTANTS_OPEN`` in the Makefile,
-which leaves it out of ``make mutants``.
+fails on the mutant.
+
+M33 leaves a served waiter's flag set in the snoop filter's waiting list. No
+test sees it, also not ``waiter_again``, where eleven entries share the eight
+ways of one set and each waits again after it was served. The flag stays in
+a slot that is no longer valid, and the list reads the flag only for a valid
+slot or for the lookup it issues. A join and the replay of a new lookup make
+the slot valid again and rewrite the flag. The replay of a waiter keeps the
+flag, but a waiter is issued only from a valid slot. The proof,
+``fau_home_sf_wait_equiv``, is a k-induction on the full-size waiting list.
+It assumes that a compare outcome flagged as a waiter comes only for an
+entry that the list issued as a waiter since that entry's last flagged
+outcome, and an issue in the cycle of such an outcome is not counted. The
+snoop filter guarantees this only because the line table keeps at most one
+lookup of an entry in the filter, which was read from the RTL and is not
+proved. The waiting list alone allows two waiter lookups of one entry in
+flight, and the replay of the second one after the first is served makes
+the slot valid with the mutant's flag still set. The issued line,
+allocation and waiter flag are compared only while ``issue_valid`` is high,
+because the snoop filter registers them only then. ``HOME_MUTANTS_OPEN`` in
+the Makefile is empty.
 
 M26 of the FAU is not proved with eqy. eqy checks each partition from any
 state of the mutated copy, with matched registers as cut points, while M26 is

@@ -424,7 +424,7 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | SymbiYosys proofs, reduced build | all pass | 7 passed, 0 failed (5 unbounded, 2 bounded) | `make formal` |
 | message model `fau_home_node` | no violation | 443,682 states, no error | `make model` |
 | pipeline model `fau_home_pipe` | no violation | 541,176 states, no error | `make model` |
-| planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 24 killed, 5 proved equivalent (M08, M12, M14, M20, M31), 1 survives and is left out of the run (M33, see Known issues); M27 and M33 from `dv/mutants/run.sh` with those two rows, M08 from its proof run by hand, the others from the last whole run | `make mutants` |
+| planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent (M08, M12, M14, M20, M31, M33), none waived. M27 from `dv/mutants/run.sh` with that row, M08 and M33 from their proofs run by hand, the others from the last whole run | `make mutants` |
 | setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -695.8 ps (626,256 cells, 72 macros), measured on the RTL before this release's line table split, reset fixes, snoop filter and register file changes (missed, see Known issues) | `make synth-home` |
 
 Cells per unit before placement, from the same run of `make synth-home` at
@@ -525,11 +525,14 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   above predates it and the points added for messages that wait at a reset.
   Two of these, `ack_queue_at_reset` and `ack_stage_at_reset`, are listed in
   `dv/home_cover_exclude.txt` as known issues.
-- One planted fault of `dv/mutants/home_mutants.tsv` survives and is left
-  out of `make mutants` (`HOME_MUTANTS_OPEN` in the Makefile): M33, a
-  waiting-list flag of the snoop filter that its unit testbench does not
-  see, also with `waiter_again`, in which every entry waits again after it
-  was served. It has neither a catching test nor a proof.
+- M33, a waiter flag that the snoop filter's waiting list leaves set in a
+  served slot, is caught by no test and is proved equivalent only under an
+  assumption on the waiting list's inputs. A lookup flagged as a waiter must
+  reach the compare stage only after the list issued its entry as a waiter,
+  once per issue. This holds because the line table keeps at most one lookup
+  of an entry in the snoop filter, which was read from the RTL of the line
+  table and the snoop filter and is not proved. No home row is left out of
+  `make mutants`.
 - The line table is large for its job: 336,640 of the home node's 599,354
   cells in the last `make synth-home`, mostly the 64 transaction instances
   with their recorded 64-agent entries and the 64-way picks.
