@@ -147,12 +147,12 @@ the requirements.
 | snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 15, and 14 with background traffic | `make test` (perf_snoop_latency) |
 | snoop next to a hot row in one of its banks, worst of 12 snoops, cycles to the last answer beat | at most 24 | 17 and 16 (seeds 291 and 296) | `make test` (hot_row_bank) |
 | store snoop read, `sched_store_snoop` to the first answer beat offered, slowest of the store unit test's listed seeds | at most 12, the store's share of the 24 | 11 shipped, 10 reduced | `make test`, `make reduced` (store unit test) |
-| top-level and unit tests, shipped build | all pass | 100 passed, 0 failed | `make test` |
+| top-level and unit tests, shipped build | all pass | 100 passed, 0 failed | `make coverage`, which runs the lists of `make test` |
 | unit tests and short top-level lists of both blocks, reduced build | all pass | 38 passed, 0 failed of the FAU's lists, and 18 passed, 0 failed of `home_reduced.list`, run apart | `make reduced` |
 | SymbiYosys proofs, reduced build | all pass | 16 passed, 0 failed (14 unbounded, 2 bounded) | `make formal` |
 | planted faults | at most two waived | 29 killed, 1 proved equivalent (M26) | `make mutants` |
-| RTL line coverage | at least 90% | 99.1% (465 of 469) | `make coverage` |
-| RTL branch coverage | at least 90% | 99.3% (961 of 968) | `make coverage` |
+| RTL line coverage | at least 90% | 99.2% (478 of 482) | `make coverage` |
+| RTL branch coverage | at least 90% | 99.2% (976 of 984) | `make coverage` |
 | cover points of the test plan | every point reached or excluded with a reason | every point reached, 31 excluded | `make coverage` |
 | protocol model `fau_home` | no violation | 412,115 states, no error | `make model` |
 | pipeline model `fau_pipe` | no violation | 677,724 states, no error | `make model` |
@@ -397,6 +397,7 @@ the agents' states, every fill checked, every request answered once).
 | Data path: two-beat fills and write-backs, 16-line write buffer, fill buffer per line table entry, copy of hit data for memory | `write_buffer_full`, `clean_wb_after_forward`, `rand_mem_backpressure` |
 | Memory interface: 32 tracked writes, reads after every tracked write of their line, out-of-order read data | `wb_then_reread`, `reread_behind_write`, `perf_random_grants`, `rand_mem_backpressure` |
 | Agent reset: queued requests completed without a fill, the reset requester's transaction completed, snoops counted as answered, fills withdrawn, the sweep | `reset_agent_mid_traffic`, `reset_queued_request`, `reset_queued_rerequest`, `reset_queued_victim`, `reset_requester_owner_wb`, `reset_owner_snoop_pending`, `reset_owner_wb_pending`, `reset_owner_at_lookup`, `reset_requester_fill_pending`, `reset_wb_before_compack`, `reset_after_wb`, `reset_half_wb`, `reset_first_cycle`, `plug_fau_reset` |
+| Agent reset with messages of the agent waiting between the ports and the line table, each with the outcome the specification gives for its place | `reset_request_in_skid`, `reset_requester_at_accept`, `reset_ack_at_accept`, `reset_ack_queued`, `reset_ack_leaving_queue`, `reset_wb_after_ack`, `reset_wb_queued`, `reset_overlap_other_wb`, `reset_owner_before_snoop` |
 | Home reset with every agent, `home_ready` 136 cycles after the release | `reset_home_mid_traffic`, `reset_first_cycle`, `line_zero_after_reset` |
 | Protocol errors logged (eight entries, lost count, interrupt), the message dropped | `err_opcode`, `err_not_ready`, `err_ack`, `err_wb_owner`, `err_wb_beat`, `err_snp_id`, `err_snp_agent`, `err_snp_beat`, `err_log_overflow`, `err_log_same_cycle`, `err_lost_saturates` |
 | APB4 register file with counters, described for software in `sw/fau_home_regs.h` | `regs_reset_values`, `regs_access`, `regs_counters` |
@@ -416,11 +417,11 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | uniform random requests over 8,192 lines from 64 agents, 40-cycle memory, grants per cycle | at least 0.45 | 0.477 | `make test` (perf_random_grants) |
 | first fill beat of a request for an unheld line, idle home, cycles after acceptance | at most 52 (memory 40 plus 12) | 52, and 52 with the FAU as requester | `make test` (perf_first_fill, plug_idle_fill_latency) |
 | 64 agents asking for ownership of one line | served in arrival order | in arrival order, 38.9 cycles per grant | `make test` (one_line_64_agents) |
-| FAU random lines through the home, ops per cycle | at least 0.45 | 0.453 on the listed seed, 0.447 and 0.449 on seeds 4 and 5 (missed, see Known issues) | `make test` (plug_perf_random_lines) |
-| home node tests | all pass | 104 passed, 0 failed (12 snoop filter unit, 81 top-level, 11 with the FAU plugged in), and 2 known-issue cases failing | `make test` |
-| RTL line coverage | at least 90% | 98.3% (346 of 352) | `make coverage` |
-| RTL branch coverage | at least 90% | 98.2% (721 of 734) | `make coverage` |
-| cover points of the test plan | every point reached or excluded with a reason | 52 of 53 reached, `reset_owner_before_snoop` not reached, measured before the test that reaches it (see Known issues) | `make coverage` |
+| FAU random lines through the home, ops per cycle | at least 0.45 | 0.453, 0.450 and 0.454 on seeds 1, 4 and 5 | `make coverage` (plug_perf_random_lines) |
+| home node tests | all pass | 117 passed, 0 failed (13 snoop filter unit, 91 top-level, 13 with the FAU plugged in), no known-issue case | `make coverage`, which runs the lists of `make test` |
+| RTL line coverage | at least 90% | 98.9% (363 of 367), the FAU-plugged testbench included | `make coverage` |
+| RTL branch coverage | at least 90% | 98.8% (737 of 746) | `make coverage` |
+| cover points of the test plan | every point reached or excluded with a reason | 63 of 63 reached | `make coverage` |
 | SymbiYosys proofs, reduced build | all pass | 7 passed, 0 failed (5 unbounded, 2 bounded) | `make formal` |
 | message model `fau_home_node` | no violation | 443,682 states, no error | `make model` |
 | pipeline model `fau_home_pipe` | no violation | 541,176 states, no error | `make model` |
@@ -484,78 +485,68 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
 
 ### Known issues
 
-- The FAU's random-lines target through the home node holds on some seeds
-  only. `plug_perf_random_lines` gives 0.453 ops per cycle on its listed
-  seed 1, 0.456, 0.450, 0.453 and 0.451 on seeds 2, 3, 6 and 7, but 0.447 and
-  0.449 on seeds 4 and 5, which are listed in
-  `dv/tests/cases/home_fau_known.list`. Its cycle split
+- The home node does not meet 400 MHz before placement. The last whole
+  `make synth-home` gave -695.8 ps of worst setup slack (626,256 cells, 72
+  macros) on the RTL before this release's line table split, reset fixes,
+  snoop filter and register file changes. Two connections between units
+  fail in it: the line table's update into the snoop filter (-695.8 ps, from
+  the update pick's valid through the bank busy mask and the waiting list's
+  issue arbiter into its links) and ingress into the line table (-603.8 ps,
+  not yet traced to its start). The snoop filter now registers the lookup
+  that its waiting list picks before issuing it, which takes the arbiter and
+  line select off the first path, and the register file's `pslverr` comes
+  from its flop alone. Neither change has been synthesized. The part of the
+  first path from the update through the compare stage's hazard check into
+  the waiting list's links is not changed and can still miss. The snoop
+  filter's update ready also depends on the update's own bank and on the
+  lookup waiting in the filter's input register since this release, a path
+  back into the line table's update pick that has not been synthesized
+  either.
+- The FAU's random lines through the home meet their target with little
+  margin: 0.453, 0.450 and 0.454 ops per cycle on the three listed seeds of
+  `plug_perf_random_lines`, against at least 0.45. The cycle split
   (`doc/home_architecture.rst`, Miss latency under load) shows the next
-  limits: the fill channel is valid in 99% of the cycles and 15% of its beats
+  limits. The fill channel is valid in 99% of the cycles and 15% of its beats
   are refused by the FAU's full fill queue, the snoop filter's update port is
-  valid in 99% of the cycles, and the write-back channel is still refused in
-  10% of the cycles by the limit of two write-backs on their way to the line
-  table. Two changes before the current one were measured and not kept:
-  ending a transaction in its CompAck's cycle and freeing its entry when its
-  update is taken gave 0.417, and serving request lookups ahead of
-  write-back lookups on top of that gave 0.424 but failed
-  `reset_agent_mid_traffic` on two seeds.
-- The home node does not yet meet 400 MHz before placement. The last whole
-  `make synth-home` (-1,915.9 ps) predates the cuts at the unit boundaries:
-  every ready of the agent channels now comes from a flop, the write-back
-  headers are queued in the data path and the fill and snoop senders register
-  the agent ready, and the data path synthesized alone has at least +407 ps
-  on its paths to the fill port. A run of `make synth-home` on the cut RTL,
-  before the two changes below, gave -695.8 ps worst setup slack (626,256
-  cells, 72 macros, about two hours). Its failing crossings are the line
-  table's update into the snoop filter (-695.8 ps, from the update pick's
-  valid through the bank busy mask and the waiting list's issue arbiter into
-  its links) and ingress into the line table (-603.8 ps). Paths that the earlier run also showed and that the cuts do
-  not touch are expected to remain in the line table: its write-back CAM
-  match (-867.1 ps) and its header stage into the transactions (-458 to -368
-  ps). Two paths of the earlier run have been changed in the RTL since and
-  are not measured. The register file's `pslverr` (-127.1 ps from `penable`)
-  now comes from a flop alone. The snoop filter now registers the lookup that
-  its waiting list picks before issuing it, so no path from the line table's
-  update (-644.7 ps, mostly inside the snoop filter) passes through the
-  waiting list's arbiter and line select to the bank ports, the sweep and the
-  compare stage in one cycle.
-- The cover point `reset_owner_before_snoop` is reached by the test of that
-  name on the coverage build of the home testbench, and is no longer
-  excluded. `make coverage` was not run again, so the figure of cover points
-  above predates it and the points added for messages that wait at a reset.
-  Two of these, `ack_queue_at_reset` and `ack_stage_at_reset`, are listed in
-  `dv/home_cover_exclude.txt` as known issues.
-- M33, a waiter flag that the snoop filter's waiting list leaves set in a
-  served slot, is caught by no test and is proved equivalent only under an
-  assumption on the waiting list's inputs. A lookup flagged as a waiter must
-  reach the compare stage only after the list issued its entry as a waiter,
-  once per issue. This holds because the line table keeps at most one lookup
-  of an entry in the snoop filter, which was read from the RTL of the line
-  table and the snoop filter and is not proved. No home row is left out of
-  `make mutants`.
-- The line table is large for its job: 336,640 of the home node's 599,354
+  valid in 99% of the cycles, and the general pool is full in a quarter of
+  the cycles.
+- M33 of `dv/mutants/home_mutants.tsv`, a waiter flag that the snoop filter's
+  waiting list leaves set in a served slot, is caught by no test and is
+  proved equivalent under an assumption on the waiting list's inputs: a
+  lookup flagged as a waiter reaches the compare stage only after the list
+  issued its entry as a waiter, once per issue. This holds because the line
+  table keeps at most one lookup of an entry in the snoop filter, which was
+  read from the RTL and is not proved. The proof of M08 assumes that nothing
+  reaches the line table in the first cycle after reset, which holds because
+  every channel waits for `home_ready`.
+- The line table is large for its job: 358,962 of the home node's 626,256
   cells in the last `make synth-home`, mostly the 64 transaction instances
-  with their recorded 64-agent entries and the 64-way picks.
+  with their recorded 64-agent entries and the 64-way picks. After the split
+  `fau_home_table.sv` has 757 lines and `fau_home_table_txn.sv` 651, of which
+  about 250 and 160 are declarations and port connections.
 - Of the home node's proofs, the two of the line table are bounded (depths 9
   and 7) and do not reach a full line table. The order among several waiters
   of one set, the snoop engine, the data path, ingress and the register file
   have no proof.
-- The home node has no finished layout run. `make pnr-home` was added with
-  the port budgets of its units, and none of its runs has been made. The
-  line table (94,853 cells at the reduced size) is over the size of a run and
-  has no run at all, because its picks take their sizes from the table and
-  the table keeps 13,788 cells of its own.
+- The home node has no layout run. `make pnr-home` holds the units' runs and
+  their port budgets, and none of its runs has been made. The line table
+  (94,853 cells at the reduced size, `make synth-home REDUCED=1`) is over the
+  size of a run and is left out, because its picks take their sizes from the
+  table and the table keeps 13,788 cells of its own.
 - The request event of ingress is fed in the same cycle from the request
   channel's ports and counted in the register file. Before placement the
-  path from `agent_home_req` to the request counter
-  (`u_regs/count_q[158]`) has +139.2 ps of slack in the whole reduced-size
-  block (`make synth-home REDUCED=1`), and its budget leaves 47 ps in ingress
-  and 26 ps in the register file, so the runs of ingress and the register
-  file are expected to fail setup on it. A register on the event would
-  remove the path.
+  path from `agent_home_req` to the request counter has +139.2 ps of slack
+  in the whole reduced-size block (`make synth-home REDUCED=1`), and its
+  budget leaves 47 ps in ingress and 26 ps in the register file, so the runs
+  of ingress and the register file are expected to fail setup on it. A
+  register on the event would remove the path.
 - Both home protocol models are small (three agents and two lines, one set
   of two ways), and leave out beats, memory order, the write buffer, the home
   reset and the order among several waiters of one set
   (see `doc/home_protocol.rst`). The message model has one place of each
-  kind between the agent ports and the line table and only two requests in
-  a run, and it never reaches the first of the two reset corners above.
+  kind between the agent ports and the line table and two requests in a
+  run. It never reaches the order in which another agent's write-back header
+  waits in the line table's header stage while a reset requester's
+  transaction waits for its own write-back. No legal sequence that reaches
+  it has been found, and the test `reset_overlap_other_wb` makes it with a
+  write-back from an agent that does not own the line.
