@@ -63,67 +63,47 @@ and the testbench, proofs and cover points in `doc/verification.rst`.
 ## Running
 
 The tools are those of the project's machine image: Verilator 5.052, Yosys
-with `read_slang`, slang, and for `make model` the Debian package rumur, which
-the target installs if it is missing. Every target takes its parallelism from
-`nproc`. Builds use `JOBS` threads, `dv/run_tests.sh` runs one case per core
-unless `TEST_JOBS` says otherwise, `make mutants` builds and runs one planted
-fault per core (`MUTANT_WORKERS`), and `make formal` runs one proof per two
-cores (`FORMAL_JOBS`), because a k-induction proof runs its base case and its
-induction step side by side. Where ccache is installed the simulators' C++ is
-compiled through it. A planted fault changes the model's header, which every
-generated file includes, so each mutant build compiles its whole model, and
-`make mutants` compiles at `-O0`, which costs less than optimizing a model
-for its one short test.
+with `read_slang`, slang, SymbiYosys, and for `make model` the Debian package
+rumur, which the target installs if it is missing. Every target takes its
+parallelism from `nproc`. Builds use `JOBS` threads, `dv/run_tests.sh` runs
+one case per core unless `TEST_JOBS` says otherwise, `make mutants` builds
+and runs one planted fault per core (`MUTANT_WORKERS`) at `-O0`, which costs
+less than optimizing a model for its one short test, and stops each run at
+its first failure line, and `make formal` runs one proof per two cores
+(`FORMAL_JOBS`). Where ccache is installed the simulators' C++ is compiled
+through it.
 
 `.ci/run` installs ccache, runs `lint` and `elab`, and then `coverage`,
 `mutants`, `formal` and `reduced` one after another, each on every core.
-`make coverage` runs every list of `make test`, known-issue lists included,
-on the coverage builds with the same pass criteria and the same summary line,
-so it stands as the test run of CI, and each list runs once. The coverage
-builds keep the assertions on, and the performance figures are counted in
-cycles. `make test` runs the same lists on the plain builds.
+`make coverage` runs every list of `make test` on the coverage builds, which
+keep the assertions on, with the same pass criteria and summary line, so it
+stands as the test run of CI and each list runs once. The performance
+figures are counted in cycles and are the same on both builds. `make test`
+runs the same lists on the plain builds.
 
 ```
 make lint elab coverage mutants formal reduced
 ```
 
-`.ci/run` must finish within two hours on a machine with two cores, which
-leaves it at most about 180 core-minutes of CPU time (user plus system). The
-figures below were measured with `/usr/bin/time` on 2026-12-21, on an
-eight-core machine shared with other work, so CPU time is the figure that
-counts and wall times are inflated. A whole `.ci/run` of this release was not
-measured. Before this change `lint` took 0.3 core-minutes, `elab` 1.5 and
-`reduced` 10.9. The simulator builds that the change touches cost:
-
-| build (one run of Verilator and the C++ compiler) | CPU time at `-O1` | CPU time at `-O0` |
-|---------------------------------------------------|------------------:|------------------:|
-| FAU top-level testbench, planted fault applied    | 204 s             | 124 s             |
-| home node top-level testbench                     | 424 s             | 165 s             |
-| store unit testbench                              | 87 s              | 49 s              |
-| snoop filter unit testbench                       | 324 s             | 110 s             |
-| home node top-level testbench, reduced size       | 189 s             | -                 |
-
-A test at `-O0` runs about six times longer than at `-O1` (`rand_few_lines`
-seed 11, 11 s and 67 s), which the mutant runs accept because their tests are
-short and a killed run stops at its first failure. With ccache, a rebuild of
-an unchanged model hit every compile, but a model with a planted fault hit
-only the 4 runtime files of 15, and with inlining and file grouping off
-(`-fno-inline --output-groups 0`) 4 of 253, while its first build took twice
-as long.
-
-Pinned to two cores, the changed targets were stopped before they finished.
-`make coverage` took 37 core-minutes for its five builds before the
-FAU-plugged one and part of that one, and had not reached its list runs.
-`make mutants` took 36 core-minutes for the five equivalence proofs, the
-baselines and 25 of the 29 FAU rows that run (all killed), and had not reached
-the home node's rows.
+`.ci/run` must finish within two hours on a machine with two cores, so its
+CPU time (user plus system) must stay under about 180 core-minutes. A run of
+`.ci/run` in a clean clone with an empty `HOME` on 2026-12-21, under
+`/usr/bin/time` on an eight-core machine, took 164.3 core-minutes of CPU time
+(9,352.6 s user, 502.7 s system) and 55 minutes 55 seconds of wall time:
+`coverage` 18 minutes, `mutants` 30, `formal` 2, `reduced` 4, and `lint` with
+`elab` 2. That run failed on one cover point that a known-issue mark still
+excluded although a test now reached it. The mark was removed and the
+coverage check passed on the same builds, and the proof of planted fault
+M33 (about 1.3 core-minutes) was added after the run. The equivalence proofs
+of `make mutants` run one at a time, M08's alone for 9 minutes, so two cores
+are estimated to need about 95 minutes, which has not been measured.
 
 | target      | what it does                                                     |
 |-------------|------------------------------------------------------------------|
 | `lint`      | Verilator `-Wall` and slang on the shipped build of both blocks, waivers in `rtl/lint.vlt` |
 | `elab`      | Yosys reads each whole block and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `test`      | top-level and unit testbenches of both blocks, every list of `dv/tests/cases/` for the shipped build, and the known-issue lists `home_known.list` and `home_fau_known.list`, which it runs and reports without counting |
-| `mutants`   | the planted faults of `dv/mutants/mutants.tsv` (FAU) and `dv/mutants/home_mutants.tsv` (home node), each on a copy of `rtl/`, and the equivalence proof of each waived one (`mutant-equiv`) |
+| `test`      | top-level and unit testbenches of both blocks, every list of `dv/tests/cases/` for the shipped build, and the known-issue lists (`*_known.list`), which it runs and reports without counting |
+| `mutants`   | the planted faults of `dv/mutants/mutants.tsv` (FAU) and `dv/mutants/home_mutants.tsv` (home node), each on a copy of `rtl/`, and the equivalence proof of each row marked equivalent (`mutant-equiv`) |
 | `formal`    | SymbiYosys proofs of `dv/formal/*.sby` at reduced sizes |
 | `coverage`  | every list of `test` on builds with coverage, the FAU-plugged testbench included, and line and branch coverage of `rtl/` over them, at least 90% |
 | `reduced`   | `lint` and `elab` of both blocks, the FAU's unit lists, `dv/tests/cases/top_reduced.list` and `dv/tests/cases/home_reduced.list` on the reduced-size build (`REDUCED=1`, in `build/reduced`) |
@@ -148,7 +128,7 @@ the requirements.
 | snoop next to a hot row in one of its banks, worst of 12 snoops, cycles to the last answer beat | at most 24 | 17 and 16 (seeds 291 and 296) | `make test` (hot_row_bank) |
 | store snoop read, `sched_store_snoop` to the first answer beat offered, slowest of the store unit test's listed seeds | at most 12, the store's share of the 24 | 11 shipped, 10 reduced | `make test`, `make reduced` (store unit test) |
 | top-level and unit tests, shipped build | all pass | 100 passed, 0 failed | `make coverage`, which runs the lists of `make test` |
-| unit tests and short top-level lists of both blocks, reduced build | all pass | 38 passed, 0 failed of the FAU's lists, and 18 passed, 0 failed of `home_reduced.list`, run apart | `make reduced` |
+| unit tests and short top-level lists of both blocks, reduced build | all pass | 58 passed, 0 failed (40 of the FAU's lists, 18 of `home_reduced.list`), and seed 253 of the store unit test failing as a known issue | `make reduced` |
 | SymbiYosys proofs, reduced build | all pass | 16 passed, 0 failed (14 unbounded, 2 bounded) | `make formal` |
 | planted faults | at most two waived | 29 killed, 1 proved equivalent (M26) | `make mutants` |
 | RTL line coverage | at least 90% | 99.2% (478 of 482) | `make coverage` |
