@@ -331,8 +331,9 @@ which cannot be reached because the two-bit answer code has an arm for every
 value. A ``verilator coverage_off`` and ``coverage_on`` pragma pair is placed
 around the arm, so the exclusion moves with it when the file changes.
 
-All 98 runs of the lists passed, and the following figures were measured.
-Files without coverage points (``fau_pkg.sv``, ``fau_top.sv``) are omitted.
+The figures below are those of release 1.0, when all 98 runs of the lists
+passed. ``make coverage`` prints the current figures of every file, and the
+README gives the current totals. Files without coverage points (``fau_pkg.sv``, ``fau_top.sv``) are omitted.
 
 =========================  ========  =========  =========  =========
 File                       Lines     Covered    Branches   Covered
