@@ -295,4 +295,14 @@ package fau_home_pkg;
     return line[HOME_BANK_W-1:0];
   endfunction
 
+  // lowest set bit of a line table entry vector
+  function automatic logic [HOME_LTE_W-1:0] home_lte_index(logic [HOME_LTE-1:0] vector);
+    logic [HOME_LTE_W-1:0] index;
+    index = '0;
+    for (int i = HOME_LTE - 1; i >= 0; i--) begin
+      if (vector[i]) index = HOME_LTE_W'(i);
+    end
+    return index;
+  endfunction
+
 endpackage

@@ -98,15 +98,6 @@ module fau_home_table
 
   localparam int unsigned VICTIM_W = $bits(victim_cmd_t);
 
-  function automatic logic [HOME_LTE_W-1:0] lte_index(logic [LTE-1:0] vector);
-    logic [HOME_LTE_W-1:0] index;
-    index = '0;
-    for (int i = LTE - 1; i >= 0; i--) begin
-      if (vector[i]) index = HOME_LTE_W'(i);
-    end
-    return index;
-  endfunction
-
   function automatic logic [LTE-1:0] pool_mask(int unsigned first, int unsigned count);
     logic [LTE-1:0] mask;
     for (int i = 0; i < LTE; i++) mask[i] = (i >= first) && (i < first + count);
@@ -372,10 +363,10 @@ module fau_home_table
   assign gen_free = ~active & GEN_POOL;
   assign wb_free = ~active & WB_POOL;
   assign evict_free = ~active & EVICT_POOL;
-  assign gen_pick = lte_index(gen_free);
-  assign wb_pick = lte_index(wb_free);
-  assign evict_pick = lte_index(evict_free);
-  assign move_lte = lte_index(move_arb);
+  assign gen_pick = home_lte_index(gen_free);
+  assign wb_pick = home_lte_index(wb_free);
+  assign evict_pick = home_lte_index(evict_free);
+  assign move_lte = home_lte_index(move_arb);
 
   assign alloc_wb = wb1_valid_q && (wb_match == '0) && (wb_free != '0);
   assign alloc_victim = vic1_valid_q && !vic_busy && (evict_free != '0) && !alloc_wb;
@@ -428,7 +419,7 @@ module fau_home_table
       .gnt    (finish_gnt)
   );
   assign finish_valid = (done_want != '0);
-  assign finish_lte = lte_index(finish_gnt);
+  assign finish_lte = home_lte_index(finish_gnt);
   assign finish_more = (tail_q[finish_lte] != head_q[finish_lte]) || append[finish_lte];
   assign finish_next = (tail_q[finish_lte] != head_q[finish_lte]) ? next_q[head_q[finish_lte]] :
       req1_q.entry;
@@ -471,8 +462,8 @@ module fau_home_table
     end else begin
       head_rd_valid_q <= (head_want != '0);
       if (head_want != '0) begin
-        head_rd_lte_q   <= lte_index(head_gnt);
-        head_rd_entry_q <= head_q[lte_index(head_gnt)];
+        head_rd_lte_q   <= home_lte_index(head_gnt);
+        head_rd_entry_q <= head_q[home_lte_index(head_gnt)];
       end
     end
   end
@@ -542,7 +533,7 @@ module fau_home_table
         end
       end
 
-      if (head_want != '0) qstate_q[lte_index(head_gnt)] <= Q_HEADRD;
+      if (head_want != '0) qstate_q[home_lte_index(head_gnt)] <= Q_HEADRD;
       if (head_rd_valid_q) qstate_q[head_rd_lte_q] <= Q_TXN;
 
       // new lines

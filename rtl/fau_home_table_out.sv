@@ -113,15 +113,6 @@ module fau_home_table_out
   localparam int unsigned WRITE_W = $bits(home_mem_write_cmd_t);
   localparam int unsigned FILL_W = $bits(home_fill_cmd_t);
 
-  function automatic logic [HOME_LTE_W-1:0] lte_index(logic [LTE-1:0] vector);
-    logic [HOME_LTE_W-1:0] index;
-    index = '0;
-    for (int i = LTE - 1; i >= 0; i--) begin
-      if (vector[i]) index = HOME_LTE_W'(i);
-    end
-    return index;
-  endfunction
-
   logic        [        LTE-1:0][  LOOKUP_W-1:0] lookup_data;
   logic        [        LTE-1:0][  UPDATE_W-1:0] update_data;
   logic        [        LTE-1:0][   SNOOP_W-1:0] snoop_data;
@@ -331,7 +322,7 @@ module fau_home_table_out
     end else begin
       release_valid_q <= wb_drop || (release_want != '0);
       if (wb_drop) release_slot_q <= wb1_q.slot;
-      else if (release_want != '0) release_slot_q <= release_slot[lte_index(release_arb)];
+      else if (release_want != '0) release_slot_q <= release_slot[home_lte_index(release_arb)];
     end
   end
   assign table_data_release_valid = release_valid_q;
@@ -368,7 +359,7 @@ module fau_home_table_out
         err_q.aux   <= '0;
         err_q.line  <= wb1_q.line;
       end else if (err_want != '0) begin
-        err_q <= err_entry[lte_index(err_arb)];
+        err_q <= err_entry[home_lte_index(err_arb)];
       end
     end
   end

@@ -64,15 +64,6 @@ module fau_home_table_stage
   localparam int unsigned LTE = HOME_LTE;
   localparam int unsigned GEN_CNT_W = $clog2(HOME_LTE_GEN + 1);
 
-  function automatic logic [HOME_LTE_W-1:0] lte_index(logic [LTE-1:0] vector);
-    logic [HOME_LTE_W-1:0] index;
-    index = '0;
-    for (int i = LTE - 1; i >= 0; i--) begin
-      if (vector[i]) index = HOME_LTE_W'(i);
-    end
-    return index;
-  endfunction
-
   logic req_take;
   logic ack1_gone_q;
   logic wb_matched;
@@ -123,7 +114,7 @@ module fau_home_table_stage
 
   // request stage
   assign req_hit = req1_valid_q && (req_match != '0);
-  assign req_hit_lte = lte_index(req_match);
+  assign req_hit_lte = home_lte_index(req_match);
   assign req_miss = req1_valid_q && (req_match == '0);
   assign req_go = req_hit || alloc_req;
   assign req_take = ingress_table_req_valid && table_ingress_req_ready;
