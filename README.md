@@ -405,7 +405,7 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | SymbiYosys proofs, reduced build | all pass | 7 passed, 0 failed (5 unbounded, 2 bounded) | `make formal` |
 | message model `fau_home_node` | no violation | 443,682 states, no error | `make model` |
 | pipeline model `fau_home_pipe` | no violation | 541,176 states, no error | `make model` |
-| planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent (M08, M12, M14, M20, M31, M33), none waived. M27 from `dv/mutants/run.sh` with that row, M08 and M33 from their proofs run by hand, the others from the last whole run | `make mutants` |
+| planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent (M08, M12, M14, M20, M31, M33), none waived. M33 from its proof run alone after the CI run of this release, the others from `make mutants` in that run | `make mutants` |
 | setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -695.8 ps (626,256 cells, 72 macros), measured on the RTL before this release's line table split, reset fixes, snoop filter and register file changes (missed, see Known issues) | `make synth-home` |
 
 Cells per unit before placement, from the same run of `make synth-home` at
@@ -438,7 +438,8 @@ reduced size, more than a run takes, and its submodules are parameterized by
 the table, so it is not in the default list and has no run.
 
 Cells per unit before placement at the reduced size, from
-`make synth-home REDUCED=1` on this release. Macros count as cells.
+`make synth-home REDUCED=1` on the RTL before this release's line table
+split and reset fixes. Macros count as cells.
 
 | unit | cells | flops | macros | area (um2) |
 |------|------:|------:|-------:|-----------:|
