@@ -93,8 +93,11 @@ CPU time (user plus system) must stay under about 180 core-minutes. A run of
 `coverage` 18 minutes, `mutants` 30, `formal` 2, `reduced` 4, and `lint` with
 `elab` 2. That run failed on one cover point that a known-issue mark still
 excluded although a test now reached it. The mark was removed and the
-coverage check passed on the same builds, and the proof of planted fault
-M33 (about 1.3 core-minutes) was added after the run. The equivalence proofs
+coverage check passed on the same builds. The proof of planted fault M33
+(about 1.3 core-minutes) and a move of the line table's entry index function
+into the home package came after the run. On that change lint, elaboration,
+the home node's top-level and plugged lists, the line table's proofs and the
+equivalence proofs of M08, M12, M14 and M33 were run again and passed. The equivalence proofs
 of `make mutants` run one at a time, M08's alone for 9 minutes, so two cores
 are estimated to need about 95 minutes, which has not been measured.
 
