@@ -506,7 +506,7 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
 - The line table is large for its job: 358,962 of the home node's 626,256
   cells in the last `make synth-home`, mostly the 64 transaction instances
   with their recorded 64-agent entries and the 64-way picks. After the split
-  `fau_home_table.sv` has 757 lines and `fau_home_table_txn.sv` 651, of which
+  `fau_home_table.sv` has 748 lines and `fau_home_table_txn.sv` 651, of which
   about 250 and 160 are declarations and port connections.
 - Of the home node's proofs, the two of the line table are bounded (depths 9
   and 7) and do not reach a full line table. The order among several waiters
