@@ -246,7 +246,7 @@ module fau_home_sf
   // accept stage
   // an arriving lookup skips the empty input register when its bank is free, to save a cycle
   // on an idle filter
-  assign l0_issue = l0_valid_q && !park_go && !update_bank_busy[home_bank(l0_q.line)];
+  assign l0_issue = l0_valid_q && !park_go && !update_bank_busy[l0_bank];
   assign lookup_bank = home_bank(table_sf_lookup.line);
   assign l0_bank = home_bank(l0_q.line);
   assign l0_direct = table_sf_lookup_valid && init_done_q && !l0_valid_q && !park_go &&

@@ -110,6 +110,7 @@ module fau_home_table_txn_collect
   logic judge;
   logic wb_keep_run;
   logic ack_pending;
+  logic own_drain;
 
   // collection state
   // a reset agent's write-back header that is still on its way from the port was taken whole
@@ -152,10 +153,10 @@ module fau_home_table_txn_collect
   // drops the requester and a header judged later would find no owner. A header of another
   // agent is not held during the wait, because the awaited one may be queued behind it. It is
   // dropped at once, as it would find no owner after the update either.
-  assign own_wait = kind_req && op_own && ack_got_q && !own_got_q && req_gone && req_pending &&
+  assign own_drain = kind_req && op_own && ack_got_q && !own_got_q && req_gone &&
       (state_drain || state_update);
-  assign wb_keep_drain = wb_match && kind_req && op_own && ack_got_q && !own_got_q && req_gone &&
-      (wb_hdr.agent == req_agent) && (state_drain || state_update);
+  assign own_wait = own_drain && req_pending;
+  assign wb_keep_drain = wb_match && own_drain && (wb_hdr.agent == req_agent);
   assign wb_keep = wb_keep_run || wb_keep_drain;
   assign wb_hold = wb_match && !judge && !own_wait;
 
