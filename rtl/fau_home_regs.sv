@@ -87,7 +87,9 @@ module fau_home_regs
 
   // counters, in the order of the register map
   logic      [NUM_COUNTERS-1:0] count_event;
+  logic      [NUM_COUNTERS-1:0] count_event_q;
   logic                         count_clear;
+  logic                         count_take;
   logic      [HOME_COUNT_W-1:0] count_q          [     NUM_COUNTERS];
 
   // error log
@@ -220,11 +222,21 @@ module fau_home_regs
     unit_regs_events.req
   };
 
+  // Events are registered before they are counted, because the request and memory events come
+  // from ports of the block through ingress and the memory interface late in the cycle. The
+  // enable and a clear still act on the event's own cycle.
+  assign count_take = count_en_q && !count_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) count_event_q <= '0;
+    else count_event_q <= count_event & {NUM_COUNTERS{count_take}};
+  end
+
   for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_count
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) count_q[c] <= '0;
       else if (count_clear) count_q[c] <= '0;
-      else if (count_en_q && count_event[c]) count_q[c] <= count_q[c] + 1'b1;
+      else if (count_event_q[c]) count_q[c] <= count_q[c] + 1'b1;
     end
   end
 

@@ -24,6 +24,7 @@ module fau_home_regs_chk
     input logic                    irq_en_q,
     input logic                    count_en_q,
     input logic                    count_clear,
+    input logic [             4:0] count_event_q,
     input logic [HOME_COUNT_W-1:0] count_q               [5]
 );
 
@@ -89,8 +90,11 @@ module fau_home_regs_chk
   a_count_clear :
   assert property (count_clear |=> counts == '0);
 
-  a_count_hold_disabled :
-  assert property (!count_en_q && !count_clear |=> $stable(counts));
+  a_event_dropped :
+  assert property (!count_en_q || count_clear |=> count_event_q == '0);
+
+  a_count_hold :
+  assert property (count_event_q == '0 && !count_clear |=> $stable(counts));
 
 endmodule
 
@@ -116,5 +120,6 @@ bind fau_home_regs fau_home_regs_chk u_fau_home_regs_chk (
     .irq_en_q              (irq_en_q),
     .count_en_q            (count_en_q),
     .count_clear           (count_clear),
+    .count_event_q         (count_event_q),
     .count_q               (count_q)
 );
