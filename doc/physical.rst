@@ -43,10 +43,10 @@ Ports                          input delay (max)  output delay (max)
 ``ingress_table_rb_rd``        1700 ps            900 ps
 ``ingress_table_ack_valid``    1800 ps            800 ps
 ``ingress_table_ack``          1800 ps            800 ps
-``ingress_regs_req_event``     \-                 750 ps
-``mem_regs_read_event``        \-                 750 ps
-``mem_regs_write_event``       \-                 750 ps
-``unit_regs_events``           1850 ps            \-
+``ingress_regs_req_event``     \-                 300 ps
+``mem_regs_read_event``        \-                 300 ps
+``mem_regs_write_event``       \-                 300 ps
+``unit_regs_events``           2300 ps            \-
 ``table_data_fill_valid``      900 ps             1700 ps
 ``table_data_fill``            900 ps             1700 ps
 ``data_ingress_wb_ready``      1700 ps            900 ps
@@ -82,12 +82,15 @@ matching ``*_gnt`` ports and ``store_alu_rd_gnt``.
 In the home node the line table's request ready passes ingress into the
 request valid (1000 ps in the table, 500 ps in ingress and 800 ps in the
 table), and the request buffer read leaves the table, reads the buffer in
-ingress and returns (800, 700 and 800 ps). A request, a CompAck or an agent
-ready at the block's ports passes ingress into the table or a counter of the
-register file in the same cycle, and the memory readies pass the memory
-interface into a counter. Of the 1200 ps that the block's port delay leaves
-inside the block, 450 ps go to ingress or the memory interface and 650 ps to
-the register file, or 400 ps to ingress and 600 ps to the table. A fill
+ingress and returns (800, 700 and 800 ps). A CompAck or an agent ready at the
+block's ports passes ingress into the table in the same cycle. Of the 1200 ps
+that the block's port delay leaves inside the block, 400 ps go to ingress and
+600 ps to the table. A request at the block's ports passes ingress into the
+request event in the same cycle, and the memory readies pass the memory
+interface into the memory events. The register file takes each event into a
+flop at its input and counts it from there, so the 1200 ps are split into
+900 ps in ingress or the memory interface, 100 ps of wire and 200 ps from the
+register file's input to that flop. A fill
 command reaches the write-back ready and the write buffer read ready of the
 data path (800, 700 and 800 ps). An update of the snoop filter blocks the
 lookup of its bank in the same cycle (400 ps in the table, 1100 ps in the
@@ -97,16 +100,16 @@ turns at the fill buffer, so each ready of the data path depends on the other
 source's valid, and a memory beat that is taken ends a read in the line
 table. That chain crosses four units: 500 ps in the snoop engine, 400 ps in
 the data path, 400 ps in the memory interface and 900 ps in the table, with
-300 ps of wire. The other events of the register file keep the default
-budget on the driving side and 650 ps in the register file.
+300 ps of wire. The events of the line table and the snoop engine come from
+flops, keep the default budget on the driving side and have the same 200 ps
+in the register file.
 
 These connections were found on the reduced-size netlist of
 ``make synth-home REDUCED=1`` by tracing the worst paths that enter and leave
 a unit in the same cycle and the worst path from each input port of the
-block, and the parts were set from the delays measured there. The request
-event is the tightest: from ``agent_home_req`` it takes 403 ps in ingress and
-624 ps in the counter of the register file before placement, which leaves
-47 ps and 26 ps of its two parts.
+block, and the parts were set from the delays measured there. From
+``agent_home_req`` the request event takes 403 ps in ingress before
+placement, which leaves 497 ps of its part.
 
 The external delays are counted from the clock pin of one of the design's
 flops (``-reference_pin``), not from the ideal clock edge. In the block every

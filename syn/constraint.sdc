@@ -65,12 +65,16 @@ input_delay 900 [ports input {table_ingress_rb_rd_entry*}]
 output_delay 900 [ports output {ingress_table_rb_rd*}]
 input_delay 1700 [ports input {ingress_table_rb_rd*}]
 
-# A request, a CompAck or an agent ready at the block's ports reaches the table or a counter
-# of the register file in the same cycle, as do the memory readies. The 1200 ps inside the
-# block are split into 450 ps in ingress or the memory interface and 650 ps in the register
-# file, or 400 ps in ingress and 600 ps in the table.
-output_delay 750 [ports output {ingress_regs_req_event mem_regs_read_event mem_regs_write_event}]
-input_delay 1850 [ports input {unit_regs_events*}]
+# A request at the block's ports passes ingress into the request event in the same cycle, and
+# the memory readies pass the memory interface into its events. The register file takes every
+# event into a flop at its input, so the 1200 ps inside the block are split into 900 ps in
+# ingress or the memory interface, 100 ps of wire and 200 ps to that flop. The events of the
+# line table and the snoop engine come from flops and keep the default on the driving side.
+output_delay 300 [ports output {ingress_regs_req_event mem_regs_read_event mem_regs_write_event}]
+input_delay 2300 [ports input {unit_regs_events*}]
+
+# a CompAck or an agent ready at the block's ports passes ingress into the table in the same
+# cycle: 400 ps in ingress and 600 ps in the table
 output_delay 800 [ports output {ingress_table_ack*}]
 input_delay 1800 [ports input {ingress_table_ack*}]
 
