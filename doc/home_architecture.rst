@@ -76,6 +76,7 @@ agent channel readies         ingress flops and ``home_ready`` only
                               the port
 ``home_agent_snp_valid``      agent ready registered from the port beside
                               the snoop register
+``unit_regs_events``          event flops at the register file's input
 ============================  ===========================================
 
 The fill and snoop channels register the agent ready themselves because
@@ -365,6 +366,20 @@ tracked from ``table_mem_write`` until their write response. A write reads its
 slot from the write buffer one beat per cycle and releases the slot after its
 second beat. Read data goes to the fill buffer, and ``mem_table_read_done``
 follows the second beat.
+
+Register file
+-------------
+
+The APB4 answer comes from flops. The read data flop takes the addressed
+register in every cycle of a transfer before it completes, and ``PSLVERR`` is
+set in its own flop from the setup phase on and cleared when the access
+completes. ``PREADY`` is ``home_ready``.
+
+Each event is taken into a flop at the register file's input and counted from
+there, because the request and memory events come from the block's ports
+through ingress and the memory interface late in the cycle. The enable and a
+clear are applied as an event enters its flop, so they act on the event's own
+cycle.
 
 Miss latency
 ------------

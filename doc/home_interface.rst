@@ -454,7 +454,12 @@ Offset   Register             Access  Reset     Fields
 =======  ===================  ======  ========  ================================================
 
 The counters are 32 bits wide, wrap, and count only while ``CTRL[0]`` is set.
-A clear and an event in the same cycle leave the counter at zero. The error
+Every event is registered before it is counted, so a counter reflects an
+event one cycle after it. A read returns the count of the cycle before the
+access completes. That count includes the requests written to the request
+buffer and the memory commands taken at least two cycles earlier, and the
+snoops sent and evictions started at least three cycles earlier. A clear and
+an event in the same cycle leave the counter at zero. The error
 log keeps the eight oldest entries in the order in which the errors were
 found. When units report errors in the same cycle they are logged in the
 order ingress, line table, snoop engine. An entry that finds the log full is
