@@ -1574,12 +1574,17 @@ class home_tests;
     home_request r[HOME_SF_WAYS];
     bit [31:0] start;
     bit [31:0] later;
+    int held = int'(HOME_SF_WAYS);
     env.agents[1].hold_acks = 1;
     first = env.agents[1].request(BASE + 42'h101, HOME_OP_READ_OWN);
     env.wait_filled(first);
     env.read_reg(REG_EVICT_COUNT, start);
+
+    // a general pool without room for the first line and every way of set 0 (8 entries at
+    // reduced size) keeps one entry spare, and the lines past the held ones end in it in turn
+    if (HOME_LTE_GEN < HOME_SF_WAYS + 1) held = int'(HOME_LTE_GEN) - 2;
     for (int t = 0; t < HOME_SF_WAYS; t++) begin
-      env.agents[2+t].hold_acks = 1;
+      env.agents[2+t].hold_acks = t < held;
       r[t] = env.agents[2+t].request(set_line(0, t), HOME_OP_READ_OWN);
     end
     foreach (r[t]) env.wait_filled(r[t], 1000);
