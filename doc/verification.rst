@@ -206,6 +206,16 @@ trackers covering the fill latency. ``wait_way_all_pinned`` and
 ``waitne_evict`` need every way of one set held by busy lines, which seven
 usable line-table entries cannot do against eight ways.
 
+The home node's general pool has eight entries at reduced size, as many as a
+snoop filter set has ways. ``set_zero_after_reset`` holds the CompAcks of all
+eight lines of set 0 in the shipped build, but of six at reduced size, where
+the other two end one at a time in the one entry left over. Three tests of
+``dv/tests/cases/home.list`` cannot pass at reduced size because they rest on
+the shipped pool. ``sf_waiters_other_sets`` and ``reset_queued_victim`` keep
+more transactions open at once than eight entries can hold, and
+``perf_random_grants`` measures a throughput target that rests on the 48
+general entries.
+
 Mutants
 -------
 
