@@ -37,6 +37,13 @@ module fau_home_sf
 
   // update
   logic                                                                      update_take;
+  logic                                                                      update_hold;
+  logic                                                                      update_hold_valid_q;
+  home_sf_update_t                                                           update_hold_q;
+  home_sf_update_t                                                           update_now;
+  logic            [  HOME_BANK_W-1:0]                                       update_in_bank;
+  logic                                                                      update_apply;
+  logic                                                                      update_touch;
   logic                                                                      update_write;
   logic                                                                      update_release;
   logic            [   HOME_SET_W-1:0]                                       update_set;
@@ -59,10 +66,8 @@ module fau_home_sf
   home_sf_lookup_t                                                           park_q;
   logic                                                                      park_waiter_q;
   logic                                                                      park_go;
-  logic            [HOME_SF_BANKS-1:0]                                       park_blocked;
+  logic                                                                      park_free;
   logic            [HOME_SF_BANKS-1:0]                                       update_bank_busy;
-  logic                                                                      update_yield;
-  logic                                                                      update_held_q;
   logic            [  HOME_BANK_W-1:0]                                       l0_bank;
   logic                                                                      issue_valid;
   logic            [   HOME_LTE_W-1:0]                                       issue_lte;
@@ -133,6 +138,7 @@ module fau_home_sf
   logic            [HOME_SF_BANKS-1:0][ HOME_SF_WAYS-1:0][HOME_SF_TAG_W-1:0] bank_rdata_tag;
   logic            [HOME_SF_BANKS-1:0][ HOME_SF_WAYS-1:0][  HOME_AGENTS-1:0] bank_rdata_holders;
   logic            [HOME_SF_BANKS-1:0]                                       bank_free;
+  logic            [  HOME_BANK_W-1:0]                                       queued_bank;
 
   // sweep
   logic            [HOME_SF_BANKS-1:0]                                       sweep_read;
@@ -140,6 +146,7 @@ module fau_home_sf
   logic            [HOME_SF_BANKS-1:0][ HOME_SF_WAYS-1:0]                    sweep_tag_write;
   logic            [HOME_SF_BANKS-1:0][ HOME_SF_WAYS-1:0]                    sweep_vec_write;
   logic            [HOME_SF_BANKS-1:0][ HOME_SF_WAYS-1:0][  HOME_AGENTS-1:0] sweep_holders;
+  logic            [HOME_SF_BANKS-1:0]                                       sweep_busy;
 
   // tree walk towards the least recently used way that is a candidate
   function automatic logic [HOME_WAY_W-1:0] plru_pick(logic [TREE_W-1:0] tree,
@@ -203,21 +210,35 @@ module fau_home_sf
   assign sf_regs_init_done = init_done_q;
 
   // updates take their bank ahead of everything else
-  // A write to the bank of the lookup waiting in L0 waits one cycle, once, because the lookup
-  // port carries two lookups for every line of the FAU and lost a fifth of its cycles to updates.
-  assign update_yield = table_sf_update.write && l0_valid_q && !update_held_q &&
-      (update_bank == l0_bank);
-  assign sf_table_update_ready = init_done_q && !update_yield;
+  // A write to the bank of the lookup waiting in L0 is held for one cycle and lands after that
+  // lookup's read, because the lookup port carries two lookups for every line of the FAU and
+  // lost a fifth of its cycles to updates. The port is not ready while the hold register is
+  // full, so the ready comes from flops and never from the update it answers.
+  assign sf_table_update_ready = init_done_q && !update_hold_valid_q;
   assign update_take = table_sf_update_valid && sf_table_update_ready;
+  assign update_in_bank = home_bank(table_sf_update.line);
+  assign update_hold = update_take && table_sf_update.write && l0_valid_q &&
+      (update_in_bank == l0_bank);
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) update_held_q <= 1'b0;
-    else update_held_q <= table_sf_update_valid && init_done_q && update_yield;
+    if (!rst_n) update_hold_valid_q <= 1'b0;
+    else update_hold_valid_q <= update_hold;
   end
 
-  assign update_write = update_take && table_sf_update.write;
-  assign update_release = update_take && table_sf_update.release_claim;
-  assign update_set = home_set(table_sf_update.line);
+  always_ff @(posedge clk) begin
+    if (update_hold) update_hold_q <= table_sf_update;
+  end
+
+  // update applied in this cycle
+  // A held update counts as a write of its set from the cycle it is taken, because the table
+  // treats it as done from then on and a lookup comparing in that cycle must be replayed.
+  assign update_now = update_hold_valid_q ? update_hold_q : table_sf_update;
+  assign update_apply = update_hold_valid_q || (update_take && !update_hold);
+  assign update_write = update_apply && update_now.write;
+  assign update_release = update_apply && update_now.release_claim;
+  assign update_touch = (update_hold_valid_q || update_take) &&
+      (update_now.write || update_now.release_claim);
+  assign update_set = home_set(update_now.line);
   assign update_fields = update_set;
   assign update_bank = update_fields.bank;
   assign update_bank_busy = update_write ? (HOME_SF_BANKS'(1) << update_bank) : '0;
@@ -226,7 +247,7 @@ module fau_home_sf
   // The waiting list's pick is registered before it reaches the banks, because its arbiter and
   // line select leave no time for the bank ports and the compare stage in the same cycle.
   assign park_go = park_valid_q && !update_bank_busy[home_bank(park_q.line)];
-  assign park_blocked = (park_valid_q && !park_go) ? '1 : '0;
+  assign park_free = !park_valid_q || park_go;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) park_valid_q <= 1'b0;
@@ -250,7 +271,7 @@ module fau_home_sf
   assign lookup_bank = home_bank(table_sf_lookup.line);
   assign l0_bank = home_bank(l0_q.line);
   assign l0_direct = table_sf_lookup_valid && init_done_q && !l0_valid_q && !park_go &&
-      !update_bank_busy[lookup_bank];
+      !update_bank_busy[lookup_bank] && !sweep_busy[lookup_bank];
   assign sf_table_lookup_ready = init_done_q && (!l0_valid_q || l0_issue);
   assign lookup_take = table_sf_lookup_valid && sf_table_lookup_ready;
 
@@ -284,6 +305,19 @@ module fau_home_sf
   assign issue_fields = home_set(issue_line);
   assign issue_bank   = issue_fields.bank;
 
+  // banks left to the sweep
+  // The sweep goes ahead of a lookup that skips the input register, because that lookup arrives
+  // late in the cycle and the sweep's writes feed the hazard check of the compare stage.
+  assign queued_bank  = park_go ? home_bank(park_q.line) : l0_bank;
+
+  always_comb begin
+    for (int b = 0; b < HOME_SF_BANKS; b++) begin
+      bank_free[b] = init_done_q && !update_bank_busy[b] &&
+          !((park_go || l0_issue) && (queued_bank == HOME_BANK_W'(b)));
+      sweep_busy[b] = sweep_read[b] || (sweep_vec_write[b] != '0);
+    end
+  end
+
   // bank ports
   always_comb begin
     for (int b = 0; b < HOME_SF_BANKS; b++) begin
@@ -294,7 +328,6 @@ module fau_home_sf
       bank_wdata_state[b]   = {HOME_SF_WAYS{HOME_SF_INVALID}};
       bank_wdata_tag[b]     = '0;
       bank_wdata_holders[b] = sweep_holders[b];
-      bank_free[b]          = 1'b0;
       if (!init_done_q) begin
         bank_row[b]           = clear_row_q;
         bank_tag_write[b]     = '1;
@@ -302,18 +335,17 @@ module fau_home_sf
         bank_wdata_holders[b] = '0;
       end else if (update_write && (update_bank == HOME_BANK_W'(b))) begin
         bank_row[b] = update_fields.row;
-        bank_tag_write[b][table_sf_update.way] = 1'b1;
-        bank_vec_write[b][table_sf_update.way] = 1'b1;
+        bank_tag_write[b][update_now.way] = 1'b1;
+        bank_vec_write[b][update_now.way] = 1'b1;
         for (int w = 0; w < HOME_SF_WAYS; w++) begin
-          bank_wdata_state[b][w]   = table_sf_update.entry.state;
-          bank_wdata_tag[b][w]     = table_sf_update.line[HOME_LINE_W-1:HOME_SET_W];
-          bank_wdata_holders[b][w] = table_sf_update.entry.holders;
+          bank_wdata_state[b][w]   = update_now.entry.state;
+          bank_wdata_tag[b][w]     = update_now.line[HOME_LINE_W-1:HOME_SET_W];
+          bank_wdata_holders[b][w] = update_now.entry.holders;
         end
       end else if (issue_valid && (issue_bank == HOME_BANK_W'(b))) begin
         bank_read[b] = 1'b1;
         bank_row[b]  = issue_fields.row;
       end else begin
-        bank_free[b]      = 1'b1;
         bank_read[b]      = sweep_read[b];
         bank_tag_write[b] = sweep_tag_write[b];
         bank_vec_write[b] = sweep_vec_write[b];
@@ -377,13 +409,7 @@ module fau_home_sf
       l2_alloc_q <= l1_alloc_q;
       l2_waiter_q <= l1_waiter_q;
       l2_hazard_q <= set_touched(
-          home_set(
-              l1_line_q
-          ),
-          update_write || update_release,
-          update_set,
-          sweep_vec_write,
-          sweep_row
+          home_set(l1_line_q), update_touch, update_set, sweep_vec_write, sweep_row
       );
       l2_state_q <= bank_rdata_state[l1_bank];
       l2_tag_q <= bank_rdata_tag[l1_bank];
@@ -428,12 +454,12 @@ module fau_home_sf
       .claim_set     (l2_set),
       .claim_way     (l2_way),
       .release_valid (update_release),
-      .release_lte   (table_sf_update.lte)
+      .release_lte   (update_now.lte)
   );
 
   // outcome of the compare
   assign l2_hazard = l2_hazard_q || set_touched(
-      l2_set, update_write || update_release, update_set, sweep_vec_write, sweep_row
+      l2_set, update_touch, update_set, sweep_vec_write, sweep_row
   );
   assign l2_replay = l2_valid_q && (l2_hazard || (hit_any && way_claimed[hit_way]));
   assign l2_blocked = !hit_any && l2_alloc_q &&
@@ -475,7 +501,7 @@ module fau_home_sf
   fau_home_sf_wait u_wait (
       .clk            (clk),
       .rst_n          (rst_n),
-      .bank_busy      (park_blocked),
+      .issue_ready    (park_free),
       .issue_valid    (park_issue_valid),
       .issue_lte      (park_issue_lte),
       .issue_line     (park_issue_line),
@@ -529,7 +555,7 @@ module fau_home_sf
       .rdata_holders     (bank_rdata_holders),
       .update_write      (update_write),
       .update_set        (update_set),
-      .update_way        (table_sf_update.way),
+      .update_way        (update_now.way),
       .done_valid        (sf_ingress_sweep_done_valid),
       .done_mask         (sf_ingress_sweep_done_mask),
       .busy              (sf_regs_sweep_busy)

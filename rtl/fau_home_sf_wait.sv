@@ -5,12 +5,12 @@ module fau_home_sf_wait
     input logic rst_n,
 
     // issue of a parked lookup, ahead of new lookups
-    input  logic [HOME_SF_BANKS-1:0] bank_busy,
-    output logic                     issue_valid,
-    output logic [   HOME_LTE_W-1:0] issue_lte,
-    output logic [  HOME_LINE_W-1:0] issue_line,
-    output logic                     issue_alloc,
-    output logic                     issue_waiter,
+    input  logic                   issue_ready,
+    output logic                   issue_valid,
+    output logic [ HOME_LTE_W-1:0] issue_lte,
+    output logic [HOME_LINE_W-1:0] issue_line,
+    output logic                   issue_alloc,
+    output logic                   issue_waiter,
 
     // lookup in the compare stage and its outcome
     input  logic [ HOME_LTE_W-1:0] compare_lte,
@@ -49,10 +49,11 @@ module fau_home_sf_wait
   logic [HOME_LTE_W-1:0]                  successor_lte;
 
   // runnable slots
+  // The pick is made from flops alone and issue_ready only gates its effect, because the ready
+  // depends on the update port and would otherwise run through the arbiter.
   always_comb begin
     for (int e = 0; e < HOME_LTE; e++) begin
-      runnable[e] = valid_q[e] && !busy_q[e] && (!wait_q[e] || (head_q[e] && woken_q[e])) &&
-          !bank_busy[home_bank(line_q[e])];
+      runnable[e] = valid_q[e] && !busy_q[e] && (!wait_q[e] || (head_q[e] && woken_q[e]));
     end
   end
 
@@ -73,7 +74,7 @@ module fau_home_sf_wait
     end
   end
 
-  assign issue_valid  = (runnable != '0);
+  assign issue_valid  = (runnable != '0) && issue_ready;
   assign issue_line   = line_q[issue_lte];
   assign issue_alloc  = alloc_q[issue_lte];
   assign issue_waiter = wait_q[issue_lte];
@@ -111,12 +112,14 @@ module fau_home_sf_wait
       linked_q <= '0;
     end else begin
       // issue
-      if (issue_valid) begin
-        if (wait_q[issue_lte]) begin
-          busy_q[issue_lte]  <= 1'b1;
-          woken_q[issue_lte] <= 1'b0;
-        end else begin
-          valid_q[issue_lte] <= 1'b0;
+      for (int e = 0; e < HOME_LTE; e++) begin
+        if (issue_ready && issue_gnt[e]) begin
+          if (wait_q[e]) begin
+            busy_q[e]  <= 1'b1;
+            woken_q[e] <= 1'b0;
+          end else begin
+            valid_q[e] <= 1'b0;
+          end
         end
       end
 

@@ -1,19 +1,19 @@
 module fau_home_sf_wait_turn
   import fau_home_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic [HOME_SF_BANKS-1:0] bank_busy,
-    input logic [   HOME_LTE_W-1:0] compare_lte,
-    input logic [  HOME_LINE_W-1:0] compare_line,
-    input logic                     compare_alloc,
-    input logic                     compare_waiter,
-    input logic                     compare_replay,
-    input logic                     compare_join,
-    input logic                     compare_done,
-    input logic                     compare_fail,
-    input logic                     free_valid,
-    input logic [   HOME_SET_W-1:0] free_set
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   issue_ready,
+    input logic [ HOME_LTE_W-1:0] compare_lte,
+    input logic [HOME_LINE_W-1:0] compare_line,
+    input logic                   compare_alloc,
+    input logic                   compare_waiter,
+    input logic                   compare_replay,
+    input logic                   compare_join,
+    input logic                   compare_done,
+    input logic                   compare_fail,
+    input logic                   free_valid,
+    input logic [ HOME_SET_W-1:0] free_set
 );
 
   localparam int unsigned PASS_W = $clog2(HOME_LTE) + 1;
@@ -35,7 +35,7 @@ module fau_home_sf_wait_turn
   fau_home_sf_wait u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
-      .bank_busy      (bank_busy),
+      .issue_ready    (issue_ready),
       .issue_valid    (issue_valid),
       .issue_lte      (issue_lte),
       .issue_line     (issue_line),
@@ -62,8 +62,9 @@ module fau_home_sf_wait_turn
     else assume (rst_n);
   end
 
-  assign runnable = u_dut.runnable;
-  assign grant    = u_dut.issue_gnt;
+  // entries that can issue in this cycle, and the one that does
+  assign runnable = issue_ready ? u_dut.runnable : '0;
+  assign grant    = issue_ready ? u_dut.issue_gnt : '0;
   assign mask     = u_dut.u_issue_arb.mask_q;
 
   // issues of other entries while an entry stays runnable

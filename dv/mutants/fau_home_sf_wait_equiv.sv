@@ -1,19 +1,19 @@
 module fau_home_sf_wait_equiv
   import fau_home_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic [HOME_SF_BANKS-1:0] bank_busy,
-    input logic [   HOME_LTE_W-1:0] compare_lte,
-    input logic [  HOME_LINE_W-1:0] compare_line,
-    input logic                     compare_alloc,
-    input logic                     compare_waiter,
-    input logic                     compare_replay,
-    input logic                     compare_join,
-    input logic                     compare_done,
-    input logic                     compare_fail,
-    input logic                     free_valid,
-    input logic [   HOME_SET_W-1:0] free_set
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   issue_ready,
+    input logic [ HOME_LTE_W-1:0] compare_lte,
+    input logic [HOME_LINE_W-1:0] compare_line,
+    input logic                   compare_alloc,
+    input logic                   compare_waiter,
+    input logic                   compare_replay,
+    input logic                   compare_join,
+    input logic                   compare_done,
+    input logic                   compare_fail,
+    input logic                   free_valid,
+    input logic [ HOME_SET_W-1:0] free_set
 );
 
   logic                   design_issue_valid;
@@ -35,7 +35,7 @@ module fau_home_sf_wait_equiv
   fau_home_sf_wait u_design (
       .clk            (clk),
       .rst_n          (rst_n),
-      .bank_busy      (bank_busy),
+      .issue_ready    (issue_ready),
       .issue_valid    (design_issue_valid),
       .issue_lte      (design_issue_lte),
       .issue_line     (design_issue_line),
@@ -57,7 +57,7 @@ module fau_home_sf_wait_equiv
   fau_home_sf_wait_mutant u_mutant (
       .clk            (clk),
       .rst_n          (rst_n),
-      .bank_busy      (bank_busy),
+      .issue_ready    (issue_ready),
       .issue_valid    (mutant_issue_valid),
       .issue_lte      (mutant_issue_lte),
       .issue_line     (mutant_issue_line),

@@ -48,7 +48,8 @@ module fau_home_sf_chk
     input logic                   [    HOME_LTE-1:0]                  wait_busy,
     input logic                   [    HOME_LTE-1:0]                  wait_waiter,
     input logic                   [    HOME_LTE-1:0]                  wait_runnable,
-    input logic                   [    HOME_LTE-1:0]                  wait_grant
+    input logic                   [    HOME_LTE-1:0]                  wait_grant,
+    input logic                                                       wait_issue_ready
 );
 
   // line table side of the handshakes
@@ -223,7 +224,7 @@ module fau_home_sf_chk
     // a parked lookup that stays runnable is issued before all other entries have gone
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) passed_q[e] <= '0;
-      else if (!wait_runnable[e] || wait_grant[e]) passed_q[e] <= '0;
+      else if (!wait_issue_ready || !wait_runnable[e] || wait_grant[e]) passed_q[e] <= '0;
       else passed_q[e] <= passed_q[e] + 1'b1;
     end
 
@@ -278,5 +279,6 @@ bind fau_home_sf fau_home_sf_chk u_fau_home_sf_chk (
     .wait_busy                  (u_wait.busy_q),
     .wait_waiter                (u_wait.wait_q),
     .wait_runnable              (u_wait.runnable),
-    .wait_grant                 (u_wait.issue_gnt)
+    .wait_grant                 (u_wait.issue_gnt),
+    .wait_issue_ready           (u_wait.issue_ready)
 );
