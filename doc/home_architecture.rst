@@ -242,15 +242,15 @@ Snoop filter pipeline
 
 The snoop filter takes one lookup and one update per cycle. Each bank's
 arrays are one-port, so a bank does either a read or a write in a cycle.
-Clearing after reset and the sweep use the same banks at the lowest
-priority.
+Clearing after reset and the sweep use the same banks.
 
 =====  =========  ======================================================================
 Stage  Name       Work
 =====  =========  ======================================================================
 L0     accept     lookup enters the input register, bank arbitration: update first
-                  (refused once for the lookup in L0), then a replayed or woken
-                  lookup, then a new lookup, then the sweep
+                  (held once for the lookup in L0), then a replayed or woken
+                  lookup, then the lookup in the input register, then the sweep,
+                  then a new lookup past the empty input register
 L1     read       read tag, state and vector of the eight ways of the set
 L2     compare    tag compare, claim check, way choice, claim write, pseudo-LRU update,
                   hazard check against writes to the set since L1
@@ -260,11 +260,13 @@ L3     result     ``sf_table_result`` with the chosen way's entry and the victim
 A lookup that arrives with the input register empty and its bank free skips
 the register and is read in its arrival cycle. A lookup that meets a busy bank
 stays in L0 for another cycle. An update that would write the bank of the
-lookup waiting in the input register is refused for one cycle
-(``sf_table_update_ready`` low) and then wins, so the lookup waits at most one
-update. The lookup port carries a request lookup and a write-back pool lookup
-for every line of the FAU and is the busier of the two ports. An update
-writes the tag and state macro and the vector macro of its way only, so no
+lookup waiting in the input register is taken into a hold register and
+written in the next cycle, after that lookup's read, so the lookup waits at
+most one update. ``sf_table_update_ready`` is low while the hold register is
+full. It comes from flops only and never depends on the update it answers.
+The lookup port carries a request lookup and a write-back pool lookup for
+every line of the FAU and is the busier of the two ports. An update writes
+the tag and state macro and the vector macro of its way only, so no
 read-modify-write is needed.
 
 Claims. Each line table entry has at most one claim (valid, set, way). A
@@ -275,7 +277,9 @@ A hit on a way claimed by another entry is replayed.
 
 Hazards. A lookup whose set was written between its read at L1 and its compare
 at L2 is replayed from L0, because its read data is stale. This covers updates,
-write-back clears and sweep writes.
+write-back clears and sweep writes. A held update counts as a write of its set
+from the cycle it is taken, because the line table treats it as done from
+then on.
 
 Way choice. A hit takes the hit way. Otherwise the lowest invalid unclaimed
 way is chosen, else the pseudo-LRU victim among valid unclaimed ways, else
@@ -286,7 +290,9 @@ priority, so later lookups cannot take the way first. A replayed or woken
 lookup is picked from the waiting list into a register one cycle before it
 is issued, and it waits there while an update holds its bank. The pick and
 its line select would otherwise run into the bank ports and the compare stage
-in the same cycle.
+in the same cycle. The pick is made from the list's flops alone. Whether the
+register is free (empty, or its lookup issues in this cycle) depends on the
+update port and only decides whether the pick is taken.
 
 Sweep. While ``table_sf_sweep_mask`` is not zero and no sweep runs, the sweep
 latches the mask and walks every set of every bank: read, clear the masked
@@ -296,7 +302,10 @@ because a transaction can give its claim back without writing the way (a
 write-back that turns out not to be the owner's, a victim given back). A way
 that an update writes after the sweep has read it is left to the update. At
 the end the sweep reports the latched mask on ``sf_ingress_sweep_done``.
-Lookup results remove masked agents until then.
+Lookup results remove masked agents until then. The sweep takes a bank that
+no update, parked lookup or input register lookup uses, ahead of a new lookup
+that would skip the input register. The lookup port arrives late in the
+cycle, and the sweep's writes feed the hazard check at L2 in the same cycle.
 
 Clearing. After reset the filter writes every way of every set INVALID, one
 row of all banks per cycle, and sets ``sf_regs_init_done``. No lookup is taken

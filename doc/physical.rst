@@ -32,7 +32,8 @@ APB4 (``apb_fau_*``, ``fau_apb_*``)    900 ps             900 ps
 The home node's units use the same rules. Its APB4 ports (``apb_home_*``,
 ``home_apb_*``) are timed as those of the FAU, and ``home_ready`` as
 ``ready``. The connections below pass a unit in the same cycle and are split
-into three or four parts.
+into three or four parts, except ``sf_table_update_ready``, which leaves a
+flop.
 
 =============================  =================  =================
 Ports                          input delay (max)  output delay (max)
@@ -54,6 +55,7 @@ Ports                          input delay (max)  output delay (max)
 ``table_sf_update_valid``      500 ps             2100 ps
 ``table_sf_update``            500 ps             2100 ps
 ``sf_table_lookup_ready``      1700 ps            900 ps
+``sf_table_update_ready``      700 ps             1900 ps
 ``ingress_sweep_mask``         800 ps             1800 ps
 ``snoop_data_beat_valid``      600 ps             2000 ps
 ``mem_data_beat_valid``        600 ps             2000 ps
@@ -91,14 +93,16 @@ the register file, or 400 ps to ingress and 600 ps to the table. A fill
 command reaches the write-back ready and the write buffer read ready of the
 data path (800, 700 and 800 ps). An update of the snoop filter blocks the
 lookup of its bank in the same cycle (400 ps in the table, 1100 ps in the
-snoop filter and 800 ps in the table). The sweep mask passes the table on its
-way to the snoop filter (700, 400 and 1200 ps). Memory and snoop beats take
-turns at the fill buffer, so each ready of the data path depends on the other
-source's valid, and a memory beat that is taken ends a read in the line
-table. That chain crosses four units: 500 ps in the snoop engine, 400 ps in
-the data path, 400 ps in the memory interface and 900 ps in the table, with
-300 ps of wire. The other events of the register file keep the default
-budget on the driving side and 650 ps in the register file.
+snoop filter and 800 ps in the table). The snoop filter's update ready leaves
+a flop, so the snoop filter is given 600 ps for it and the table's update pick
+1800 ps. The sweep mask passes the table on its way to the snoop filter (700,
+400 and 1200 ps). Memory and snoop beats take turns at the fill buffer, so
+each ready of the data path depends on the other source's valid, and a
+memory beat that is taken ends a read in the line table. That chain crosses
+four units: 500 ps in the snoop engine, 400 ps in the data path, 400 ps in
+the memory interface and 900 ps in the table, with 300 ps of wire. The other
+events of the register file keep the default budget on the driving side and
+650 ps in the register file.
 
 These connections were found on the reduced-size netlist of
 ``make synth-home REDUCED=1`` by tracing the worst paths that enter and leave

@@ -89,6 +89,11 @@ input_delay 500 [ports input {table_sf_update*}]
 output_delay 900 [ports output {sf_table_lookup_ready}]
 input_delay 1700 [ports input {sf_table_lookup_ready}]
 
+# the snoop filter's update ready leaves a flop, so the table's update pick gets most of the
+# cycle: 600 ps in the snoop filter and 1800 ps in the table
+output_delay 1900 [ports output {sf_table_update_ready}]
+input_delay 700 [ports input {sf_table_update_ready}]
+
 # the sweep mask passes the table on its way to the snoop filter: 700 ps in ingress, 400 ps
 # in the table and 1200 ps in the snoop filter
 output_delay 1800 [ports output {ingress_sweep_mask*}]
