@@ -417,34 +417,34 @@ request accepted to general entry allocated              6.7         6.3
 entry allocated to lookup issued                         13.7        0.4
 lookup issued to memory read issued                      6.3         6.0
 memory read issued to first read data                    43.0        41.4
-first read data to fill beat 0 sent                      18.0        29.0
+first read data to fill beat 0 sent                      18.0        27.7
 fill beat 0 sent to taken by the FAU                     3.6         4.0
-taken by the FAU to CompAck at the home                  12.8        12.7
-CompAck to the end of the transaction                    8.4         13.3
-request accepted to fill beat 0 sent                     87.6        83.2
-worst request accepted to fill beat 0 sent               202         207
+taken by the FAU to CompAck at the home                  12.8        12.6
+CompAck to the end of the transaction                    8.4         14.1
+request accepted to fill beat 0 sent                     87.6        81.9
+worst request accepted to fill beat 0 sent               202         210
 operations per cycle                                     0.418       0.453
 =======================================================  ==========  ==========
 
 ==============================================  ==============  ==============
 Resource, share of the cycles                   before          current
 ==============================================  ==============  ==============
-general entries busy                            41.8 of 44      45.6 of 48
-general entries all busy                        27%             26%
-general entry, lookup to end                    92.0            106.4
-write-back entries busy                         9.3 of 12       8.7 of 12
+general entries busy                            41.8 of 44      45.3 of 48
+general entries all busy                        27%             25%
+general entry, lookup to end                    92.0            105.9
+write-back entries busy                         9.3 of 12       8.8 of 12
 eviction entries busy                           0.0 of 8        0.0 of 4
-FAU trackers busy                               37.6 of 48      38.8 of 48
-FAU tracker lifetime                            96.3            92.1
-fill channel valid                              92.1%           99.4%
+FAU trackers busy                               37.6 of 48      38.3 of 48
+FAU tracker lifetime                            96.3            90.8
+fill channel valid                              92.1%           99.1%
 fill beat taken                                 78.4%           84.6%
 memory read channel valid                       38.9%           42.0%
-memory write channel valid                      78.6%           84.6%
-snoop filter lookup port valid                  98.1%           87.6%
-lookup refused                                  19.9%           3.3%
-snoop filter update port valid                  78.4%           99.2%
-update refused                                  0               14.7%
-write-back channel refused                      15.8%           9.7%
+memory write channel valid                      78.6%           84.7%
+snoop filter lookup port valid                  98.1%           87.7%
+lookup refused                                  19.9%           3.4%
+snoop filter update port valid                  78.4%           98.9%
+update refused                                  0               14.5%
+write-back channel refused                      15.8%           9.3%
 ==============================================  ==============  ==============
 
 Before the change the lookup port carried a request lookup and a write-back
@@ -456,6 +456,17 @@ path and the write-back channel refused the FAU's victims. A refused
 write-back is nearly always held by the limit of two write-backs on their way
 to the line table. Now an update gives way once to the lookup of its bank,
 and four eviction entries went to the general pool, which lifts the FAU to
-0.453 on seed 1 (0.447 to 0.456 on seeds 2 to 7). The cycles have moved to the fill channel, whose beats are refused by
-the FAU's full fill queue in 15% of the cycles, and to the update port, where
-a transaction waits for its update after the CompAck.
+0.453 on seed 1 (0.447 to 0.454 on seeds 1 to 16).
+
+The limit is now the snoop filter's update port. Every miss of the FAU needs
+two updates, one for its ReadOwn and one for its victim's write-back. On
+seed 1 the port is valid in 98.9% of the cycles and gives way to a lookup in
+14.5% of them, so it completes 0.84 updates a cycle, and fill beats are taken
+and memory writes issued at the same rate (0.846 and 0.847 a cycle). The fill
+beats that the FAU refuses are back-pressure from this port. Write-back
+headers wait for their update in the data path, ingress refuses the
+write-back channel while two write-backs are on their way to the line table
+(9.3% of the cycles), and the FAU's victims queue in its outbound path. A
+fill may write its way only after the victim in that way has been read out,
+so the landing buffer's two slots wait for the victims, and the agent's fill
+slice fills behind them.

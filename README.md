@@ -486,14 +486,17 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   lookup waiting in the filter's input register since this release, a path
   back into the line table's update pick that has not been synthesized
   either.
-- The FAU's random lines through the home meet their target with little
-  margin: 0.453, 0.450 and 0.454 ops per cycle on the three listed seeds of
-  `plug_perf_random_lines`, against at least 0.45. The cycle split
-  (`doc/home_architecture.rst`, Miss latency under load) shows the next
-  limits. The fill channel is valid in 99% of the cycles and 15% of its beats
-  are refused by the FAU's full fill queue, the snoop filter's update port is
-  valid in 99% of the cycles, and the general pool is full in a quarter of
-  the cycles.
+- The FAU's random lines through the home miss their target on some seeds.
+  The three listed seeds of `plug_perf_random_lines` (1, 4 and 5) give 0.453,
+  0.450 and 0.454 ops per cycle against at least 0.45, but seeds 1 to 16 on
+  the same testbench give 0.447 to 0.454, and seeds 2, 3, 7, 8 and 9 are
+  below 0.45 (0.447 to 0.449). The limit is the snoop filter's update port, which every
+  miss of the FAU uses twice (`doc/home_architecture.rst`, Miss latency under
+  load). It is valid in 99% of the cycles and gives way to a lookup in 15% of
+  them. The fill beats that the FAU refuses in 15% of the cycles are
+  back-pressure from that port through the write-back channel and the read-out
+  of the FAU's victims, and the general pool is full in a quarter of the
+  cycles.
 - M33 of `dv/mutants/home_mutants.tsv`, a waiter flag that the snoop filter's
   waiting list leaves set in a served slot, is caught by no test and is
   proved equivalent under an assumption on the waiting list's inputs: a
