@@ -45,6 +45,46 @@ input_delay 900 [ports input $bank_requests]
 output_delay 900 [ports output $bank_grants]
 input_delay 1700 [ports input $bank_grants]
 
+# FAU connections whose parts are far from even, split from the parts that make synth measured
+# through their ports with margin on both sides
+output_delay 550 [ports output {sched_store_lookup_valid sched_store_lookup}]
+input_delay 2050 [ports input {lookup_valid lookup_kind lookup_lte lookup_line lookup_size
+  lookup_offset lookup_addend}]
+output_delay 1900 [ports output {bank_hold}]
+input_delay 700 [ports input {store_sched_bank_hold}]
+output_delay 800 [ports output {sched_ingress_disp_ready}]
+input_delay 1800 [ports input {sched_ingress_disp_ready}]
+
+# A recheck passes the issue choice of the scheduler into its ready in the same cycle: 750 ps in
+# the synchronization unit, 1050 ps in the scheduler and 500 ps back in the synchronization unit.
+output_delay 1750 [ports output {sync_sched_recheck_valid sync_sched_recheck}]
+input_delay 850 [ports input {sync_sched_recheck_valid sync_sched_recheck}]
+output_delay 600 [ports output {sched_sync_recheck_ready}]
+input_delay 2000 [ports input {sched_sync_recheck_ready}]
+
+# A merge result leaves the tags from a flop and frees its request buffer entry through the
+# scheduler: 300 ps in the tags, 1100 ps in the scheduler and 900 ps in ingress.
+output_delay 2200 [ports output {res_valid res}]
+input_delay 400 [ports input {store_sched_lookup_res_valid store_sched_lookup_res}]
+output_delay 1000 [ports output {sched_ingress_merge_free_valid sched_ingress_merge_free_entry}]
+input_delay 1600 [ports input {sched_ingress_merge_free_valid sched_ingress_merge_free_entry}]
+
+# The victim choice of the tags takes the ALU occupancy, a release of the scheduler and the
+# partial sums' answer on the looked-up set in the same cycle, and its victim goes on to the
+# outbound path and the partial sums. The occupancy and the release have 500 ps up to the tags,
+# the set reaches the partial sums in 250 ps and their answer is back in 800 ps, and the victim
+# leaves the tags by 1700 ps, which leaves 700 ps in the outbound path and the partial sums.
+output_delay 2000 [ports output {alu_occ sched_store_release_valid sched_store_release}]
+input_delay 600 [ports input {alu_occ release_valid release_req release_loc}]
+output_delay 2250 [ports output {query_set merge_size merge_offset}]
+input_delay 350 [ports input {query_set merge_size merge_offset}]
+output_delay 1700 [ports output {query_partial}]
+input_delay 900 [ports input {query_partial}]
+output_delay 1400 [ports output {merge_fits}]
+input_delay 1200 [ports input {merge_fits}]
+output_delay 800 [ports output {victim_valid victim_loc victim_tag}]
+input_delay 1800 [ports input {victim_valid victim_loc victim_tag}]
+
 # APB4 answers in the access phase, so a transfer is timed like a bank request: 800 ps in the
 # bridge, 100 ps of wire, 700 ps in the register file, 100 ps of wire and 800 ps in the bridge
 input_delay 900 [ports input {apb_fau_* apb_home_*}]
