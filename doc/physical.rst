@@ -29,6 +29,34 @@ APB4 (``apb_fau_*``, ``fau_apb_*``)    900 ps             900 ps
 ``ready`` of a unit                    400 ps             \-
 =====================================  =================  =================
 
+Some connections of the FAU have parts far from an even split, or pass a unit
+in the same cycle. Their ports carry the budgets below, set from the parts that
+``make synth`` measured through them (see Paths between units). The ports of
+the tags, the partial sums and the outbound path keep the names of their
+module runs.
+
+============================================================  =================  =================
+Ports                                                         input delay (max)  output delay (max)
+============================================================  =================  =================
+``sched_store_lookup_valid``, ``sched_store_lookup``          \-                 550 ps
+``lookup_*`` of the tags                                      2050 ps            \-
+``bank_hold``                                                 \-                 1900 ps
+``store_sched_bank_hold``                                     700 ps             \-
+``sched_ingress_disp_ready``                                  1800 ps            800 ps
+``sync_sched_recheck_valid``, ``sync_sched_recheck``          850 ps             1750 ps
+``sched_sync_recheck_ready``                                  2000 ps            600 ps
+``res_valid``, ``res`` of the tags                            \-                 2200 ps
+``store_sched_lookup_res_valid``, ``store_sched_lookup_res``  400 ps             \-
+``sched_ingress_merge_free_valid``, ``_entry``                1600 ps            1000 ps
+``alu_occ``                                                   600 ps             2000 ps
+``sched_store_release_valid``, ``sched_store_release``        \-                 2000 ps
+``release_valid``, ``release_req``, ``release_loc``           600 ps             \-
+``query_set``, ``merge_size``, ``merge_offset``               350 ps             2250 ps
+``query_partial``                                             900 ps             1700 ps
+``merge_fits``                                                1200 ps            1400 ps
+``victim_valid``, ``victim_loc``, ``victim_tag``              1800 ps            800 ps
+============================================================  =================  =================
+
 The home node's units use the same rules. Its APB4 ports (``apb_home_*``,
 ``home_apb_*``) are timed as those of the FAU, and ``home_ready`` as
 ``ready``. The connections below pass a unit in the same cycle and are split
@@ -161,7 +189,8 @@ in the same cycle. A grant has 1600 ps up to the requester's pin and 800 ps
 in the requester.
 
 The RTL was changed as below for the connections that did not fit. Six
-connections still miss their budgets and are listed further down.
+connections still miss the default split and have splits of their own,
+listed further down.
 
 ==============================================  ===========================================================
 Connections                                     Change
@@ -187,34 +216,56 @@ fill to banks                                   The landing buffer registers the
                                                 read-out before it requests the banks.
 ==============================================  ===========================================================
 
-Measured on the full-size netlist at WC (``make synth``), the six
-connections below do not fit.
+Measured on the full-size netlist at WC (``make synth``), six connections do
+not fit the default split of 1200 ps on each side. Their largest parts lie on
+different ports, or on paths that pass a unit in the same cycle, so each is
+split per port in ``syn/constraint.sdc`` (see Constraints). The table gives
+the parts of the worst path through those ports, in the order of the units
+it passes, and the budgets that the ports now give them, with 100 ps of wire
+at every crossing.
 
-=====================  ============  ==============  ===========  ==========================================
-Connection             driving part  receiving part  worst slack  Path
-=====================  ============  ==============  ===========  ==========================================
-scheduler to tags      1687 ps       1445 ps         +667.3 ps    lookup from the scheduler's action stage
-                                                                  to the tag RAM address, and a release
-                                                                  through the hit into the way state
-tags to partial sums   1144 ps       1483 ps         +886.6 ps    looked-up set through the partial sums'
-                                                                  answer, the victim choice and the
-                                                                  outbound queue
-ALU to tags            319 ps        1314 ps         +934.4 ps    ALU occupancy through the victim choice
-banks to scheduler     93 ps         1292 ps         +1122.9 ps   bank hold through the cancelled pick into
-                                                                  the next-head update
-sync to scheduler      331 ps        1257 ps         +921.1 ps    recheck through the issue choice into
-                                                                  the next-head update
-scheduler to ingress   1302 ps       435 ps          +801.3 ps    merge result of the tags through the
-                                                                  scheduler to the free list of ingress
-=====================  ============  ==============  ===========  ==========================================
+====================  ===============================================  =======================  =======================
+Connection            Path                                             Parts (ps)               Budgets (ps)
+====================  ===============================================  =======================  =======================
+scheduler to tags     lookup from the action stage to the tag RAM      1761, 268                1950, 450
+                      address
+scheduler to tags     release through the hit into the way state       175, 1436                500, 1900
+ALU to tags           occupancy through the victim choice into the     344, 912, 510            500, 1100, 700
+                      outbound queue
+tags to partial sums  looked-up set through the partial sums' answer,  140, 356, 668, 511       250, 450, 800, 700
+                      the victim choice and the outbound queue
+tags to partial sums  merge offset through the merge answer into the   126, 593, 485            250, 750, 1300
+                      way state
+banks to scheduler    bank hold through the cancelled pick into the    93, 1248                 600, 1800
+                      next-head update
+sync to scheduler     recheck through the issue choice into the        331, 1213                750, 1650
+                      next-head update
+scheduler to ingress  request ready from the line states into the      1402, 397                1700, 700
+                      skid register
+scheduler to ingress  merge result of the tags through the scheduler   102, 651, 435            300, 1100, 900
+                      to the free list
+====================  ===============================================  =======================  =======================
 
-Each of them still needs a register at the boundary or logic moved across
-it, and a module run that holds one of its ends cannot close setup on that
-port. The bank hold and the recheck now miss by less than 100 ps, both
-through the commit of the issue stage. The longest chain
-across units runs from the tags' lookup stage through the partial sums and
-the victim choice into the outbound queue, with 886.6 ps of slack. The worst
-setup slack of the block is +282.0 ps, inside the scheduler.
+The worst path through every crossing pin of these ports was read from the
+netlist and checked against the budgets of both ends and of every unit it
+passes. The recheck also reaches the scheduler's ready back to the
+synchronization unit in the same cycle, which is given 750, 1050 and 500 ps.
+Since the last figures the scheduler's part of the lookup grew from 1687 to
+1761 ps, and the request ready is now the worst path from the scheduler to
+ingress. The worst setup slack of the block is +257.0 ps, inside
+the scheduler.
+
+A few chains inside the store still miss the default split, because they pass
+a unit in the same cycle with 1300 ps of input delay: the fold adder's inputs
+from the outbound path through the partial sums and back (376 to 396 ps in the
+partial sums), the dirty query of the outbound path through the tags (440 to
+500 ps in the tags), and the snoop and fold requests that pass the outbound
+path into the banks' refusal of the ALU. The ALU's stall also passes the
+scheduler into ingress and the synchronization unit, and an ALU event passes
+the synchronization unit into the tags. Their worst slack in ``make synth`` is
+between +1066 and +1694 ps, so each has room for a split of its own.
+The lookup also reaches the flops of the store's own snoop hold, which sit
+outside the five module runs.
 
 Layout runs
 -----------
