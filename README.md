@@ -139,15 +139,18 @@ the requirements.
 | cover points of the test plan | every point reached or excluded with a reason | every point reached, 31 excluded | `make coverage` |
 | protocol model `fau_home` | no violation | 412,115 states, no error | `make model` |
 | pipeline model `fau_pipe` | no violation | 677,724 states, no error | `make model` |
-| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | +282.0 ps (436,624 cells, 29 macros) | `make synth` |
+| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | +257.0 ps (438,778 cells, 29 macros) | `make synth` |
 | gate-level netlist, reduced size, `directed_amoadd` seed 1 and `rand_amoadd_few_lines` seed 11 | pass | not run on this release, both passed on the RTL before the scheduler, store and agent changes of the last two releases | `make gates` |
 | gate-level netlist from unknown state, control outputs after reset | known on every cycle | known on every cycle, `fau_ready` set | `make gates` |
 
-The simulation figures were measured on this release. `make synth` and
-`make gates` were not run again after the store's snoop bank hold of this
-release, and the two gate-level tests in Verilator were not run on the last
-netlist either. `make model` was run on this release and gave the state
-counts above for the FAU's two models. `make model`, `make synth` and
+The simulation figures were measured on this release. `make synth` was run
+on this release, after the store's snoop bank hold. Its worst setup slack went
+from +282.0 ps to +257.0 ps, inside the scheduler's next-head update, and its
+cell count from 436,624 to 438,778, most of the growth in the scheduler's line
+table. `make gates` was not run again after the snoop bank hold, and the two
+gate-level tests in Verilator were not run on the last netlist either.
+`make model` was run on this release and gave the state counts of both
+results tables for all four models. `make model`, `make synth` and
 `make gates` were run in the last release after
 the changes to the ALU's stall, the bank ranking, the scheduler's issue
 cancel, the partial sums' merge answer and the agent's slices. The models gave
@@ -163,7 +166,7 @@ memory was taken by other runs, so `directed_amoadd` and
 
 The whole block is too large for one layout run. The reduced-size build
 (`FAU_REDUCED=1`) synthesizes to 176,910 cells, the shipped build to
-436,624, and the flow routes about 30,000 cells an hour here. `make pnr`
+438,778, and the flow routes about 30,000 cells an hour here. `make pnr`
 therefore lays out the reduced-size build module by module, one run after
 another: the scheduler, the synchronization unit, ingress, egress, the ALU,
 the agent and the register file as units, and the store as its five
@@ -197,9 +200,8 @@ cells include the hold buffers that those port delays made necessary. Of
 them, ingress, the register file and the agent were laid out again under the
 current constraints, and the synchronization unit and egress were started
 (above). The register file needs 2,339 fewer cells than under the earlier
-port delays. Under the current budgets the runs of the scheduler, the
-ALU, the agent, the tags and the fill buffer hold ends of the connections
-that do not fit (see Known issues).
+port delays. None of the runs has been repeated under the port splits of
+this release (see Known issues).
 
 | run | cells | macros | core area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | clean |
 |-----|------:|-------:|----------------:|------------:|---------:|--------:|---------:|--------:|----:|---------:|-------|
@@ -213,28 +215,28 @@ that do not fit (see Known issues).
 | `fau_store_tags` | 13,971 | 8 | 7,905 | 43.9% | +130.5 | +66.5 | +833.6 | +33.1 | 0 | 0 | yes |
 | `fau_store_fill` | 8,964 | 0 | 2,243 | 49.1% | +798.4 | +46.2 | +1,172.4 | +28.1 | 0 | 0 | yes |
 
-Cells per unit before placement, on this release. The shipped size is from
-`make synth`, the reduced size from the synthesis that `make gates` runs, the
-same flow run as `make synth FAU_REDUCED=1`. Macros count as cells.
+Cells per unit before placement. The shipped size is from `make synth` on
+this release, the reduced size from the synthesis that `make gates` ran in
+the last release, the same flow run as `make synth FAU_REDUCED=1`. Macros count as cells.
 
 | unit | cells, reduced | flops | macros | area (um2) | cells, shipped | flops | area (um2) |
 |------|------:|------:|-------:|-----------:|------:|------:|-----------:|
 | `fau_ingress` | 10,612 | 1,596 | 9 | 3,535.8 | 11,820 | 1,772 | 4,120.4 |
-| `fau_sched` | 13,965 | 1,681 | 0 | 1,818.7 | 101,925 | 10,398 | 12,494.2 |
-| `fau_alu` | 9,750 | 1,836 | 0 | 1,443.1 | 10,000 | 1,883 | 1,495.2 |
-| `fau_store` | 78,891 | 7,706 | 16 | 22,532.8 | 160,879 | 19,062 | 33,157.1 |
-| `fau_store_tags` (tags and state) | 9,927 | 1,368 | 8 | 3,120.1 | 40,765 | 6,425 | 7,414.9 |
-| `fau_store_banks` | 7,677 | 59 | 8 | 11,712.3 | 7,844 | 59 | 11,732.9 |
+| `fau_sched` | 13,965 | 1,681 | 0 | 1,818.7 | 103,688 | 10,398 | 12,611.8 |
+| `fau_alu` | 9,750 | 1,836 | 0 | 1,443.1 | 9,990 | 1,883 | 1,494.7 |
+| `fau_store` | 78,891 | 7,706 | 16 | 22,532.8 | 161,978 | 19,062 | 33,254.9 |
+| `fau_store_tags` (tags and state) | 9,927 | 1,368 | 8 | 3,120.1 | 41,437 | 6,425 | 7,473.2 |
+| `fau_store_banks` | 7,677 | 59 | 8 | 11,712.3 | 7,957 | 59 | 11,740.7 |
 | `fau_store_fill` | 6,266 | 1,138 | 0 | 866.4 | 6,622 | 1,144 | 927.7 |
-| `fau_store_partial` | 17,682 | 1,687 | 0 | 2,255.0 | 48,114 | 5,005 | 5,943.3 |
-| `fau_store_out` (outbound path) | 37,339 | 3,454 | 0 | 4,579.1 | 57,534 | 6,429 | 7,138.4 |
+| `fau_store_partial` | 17,682 | 1,687 | 0 | 2,255.0 | 48,261 | 5,005 | 5,953.4 |
+| `fau_store_out` (outbound path) | 37,339 | 3,454 | 0 | 4,579.1 | 57,701 | 6,429 | 7,160.0 |
 | `fau_agent` | 10,372 | 2,228 | 2 | 1,990.9 | 23,377 | 4,665 | 3,890.8 |
-| `fau_sync` | 18,601 | 3,144 | 2 | 4,261.0 | 93,118 | 10,133 | 13,825.3 |
+| `fau_sync` | 18,601 | 3,144 | 2 | 4,261.0 | 92,405 | 10,133 | 13,822.4 |
 | `fau_egress` | 17,413 | 3,442 | 0 | 2,495.9 | 17,429 | 3,442 | 2,506.5 |
 | `fau_regs` | 17,271 | 3,033 | 0 | 2,373.5 | 18,032 | 3,037 | 2,431.6 |
-| `fau_top` | 176,910 | 24,677 | 29 | 40,457.7 | 436,624 | 54,406 | 73,928.7 |
+| `fau_top` | 176,910 | 24,677 | 29 | 40,457.7 | 438,778 | 54,408 | 74,142.6 |
 
-In the shipped build the scheduler's line table holds 87,636 of its cells. In
+In the shipped build the scheduler's line table holds 89,399 of its cells. In
 the reduced-size build the response queue of egress (16 responses in flops)
 and the region table of the register file are as large as the scheduler,
 because neither is scaled by `FAU_REDUCED`.
@@ -244,20 +246,24 @@ because neither is scaled by `FAU_REDUCED`.
 No known issue corrupts data, hangs the block or leaves out a feature of the
 requirements.
 
-- Six connections between units do not fit their budgets in `make synth`
-  (listed with their parts in `doc/physical.rst`, Paths between units):
-  scheduler to tags, tags to partial sums, ALU to tags, banks to scheduler,
-  sync to scheduler and scheduler to ingress. Ten of the sixteen that missed
-  before were fixed in the RTL (the ALU's own stall from a registered copy of
-  the blocked banks, the cancelled issue pick, the per-way merge answer of the
-  partial sums, the agent's two-entry slices and the landing buffer's
-  registered read-out answer). The worst remaining part is the scheduler's
-  lookup into the tags, 1,687 ps in the scheduler and 1,445 ps in the tags
-  against 1,200 ps on each side. The bank hold and the recheck miss the
-  scheduler's budget by 92 ps and 57 ps, both through the commit of its
-  issue stage. Each still needs a register at the boundary or logic moved
-  across it, so the module runs that hold such a port cannot close setup on
-  it under the current budgets.
+- Six connections between units miss the default split of 1,200 ps on each
+  side in `make synth`: scheduler to tags, tags to partial sums, ALU to tags,
+  banks to scheduler, sync to scheduler and scheduler to ingress. Their
+  largest parts lie on different ports or on paths through a third unit, so
+  their ports now carry splits of their own that add up to the period with
+  100 ps of wire per crossing (`doc/physical.rst`, Constraints and Paths
+  between units). The largest parts are the scheduler's lookup into the tag
+  RAM address (1,761 ps in the scheduler, 268 ps in the tags) and the
+  release through the hit into the tags' way state (175 ps and 1,436 ps).
+  The splits were checked against the worst path through every crossing pin
+  of those ports in the full-size netlist before placement, and no module
+  run has been made under them. Chains inside the store (the fold adder's
+  inputs, the dirty query and the snoop and fold requests into the banks'
+  refusal of the ALU), the ALU's stall through the scheduler and an ALU
+  event through the synchronization unit still pass a unit with the default
+  1,300 ps of input delay. Each has at least 1,066 ps of slack in
+  `make synth` and needs a split of its own, and the module runs that hold
+  their ports will fail setup on them until then.
 - `make pnr` is not clean on every module. Of its twelve runs, only
   `fau_ingress` and `fau_regs` have been laid out to the end under the
   current constraints, and both are clean. The runs of the store, the agent,
@@ -293,9 +299,8 @@ requirements.
     +431.0 ps, worst hold slack +20.0 ps). After clock tree synthesis the agent's run failed setup
     by 362.2 ps on `agent_store_fill_valid`, an end of the agent-to-fill
     connection, which the agent's slices of this release now fit. The runs
-    of the scheduler, the ALU and the tags hold ends of the six connections
-    that still miss their budgets and are expected to fail setup on those
-    ports.
+    of the scheduler, the ALU and the store were not repeated under the port
+    splits of this release.
 - The store unit testbench drops `sync_store_loss_ready` at random, which
   the synchronization unit does only in reset, and a snoop read of a watched
   line waits for it. At the reduced size seed 253 of the store unit test
@@ -307,8 +312,8 @@ requirements.
   and `rand_amoadd_few_lines`) were not run on the netlist of this release.
   The build was stopped after 9 of its 128 files to keep memory free for
   other work. The run from unknown state in Icarus passed on this netlist.
-- The three largest units are big for their job: the scheduler has 103,113
-  cells, the store 162,219 and the synchronization unit 91,988 (`make synth`,
+- The three largest units are big for their job: the scheduler has 103,688
+  cells, the store 161,978 and the synchronization unit 92,405 (`make synth`,
   before placement), mostly wide multiplexers over the 64 line-table entries,
   the 512 store locations and the 256 wait entries.
 - `make synth` maps the design module by module. Flat synthesis did not
