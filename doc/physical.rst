@@ -42,7 +42,7 @@ Ports                                                         input delay (max) 
 ``lookup_*`` of the tags                                      2050 ps            \-
 ``bank_hold``                                                 \-                 1900 ps
 ``store_sched_bank_hold``                                     700 ps             \-
-``sched_ingress_disp_ready``                                  1800 ps            800 ps
+``sched_ingress_disp_ready``                                  1900 ps            700 ps
 ``sync_sched_recheck_valid``, ``sync_sched_recheck``          850 ps             1750 ps
 ``sched_sync_recheck_ready``                                  2000 ps            600 ps
 ``res_valid``, ``res`` of the tags                            \-                 2200 ps
@@ -240,7 +240,7 @@ banks to scheduler    bank hold through the cancelled pick into the    93, 1248 
                       next-head update
 sync to scheduler     recheck through the issue choice into the        331, 1213                750, 1650
                       next-head update
-scheduler to ingress  request ready from the line states into the      1402, 397                1700, 700
+scheduler to ingress  request ready from the line states into the      1402, 397                1800, 600
                       skid register
 scheduler to ingress  merge result of the tags through the scheduler   102, 651, 435            300, 1100, 900
                       to the free list
@@ -249,21 +249,26 @@ scheduler to ingress  merge result of the tags through the scheduler   102, 651,
 The worst path through every crossing pin of these ports was read from the
 netlist and checked against the budgets of both ends and of every unit it
 passes. The recheck also reaches the scheduler's ready back to the
-synchronization unit in the same cycle, which is given 750, 1050 and 500 ps.
+synchronization unit in the same cycle (323, 528 and 174 ps measured), which
+is given 750, 1050 and 500 ps. A snoop of the agent passes the scheduler's
+input stage into the request ready (378 ps in the scheduler), which the
+default input delay of 1300 ps and the ready's 1800 ps leave room for.
 Since the last figures the scheduler's part of the lookup grew from 1687 to
 1761 ps, and the request ready is now the worst path from the scheduler to
 ingress. The worst setup slack of the block is +257.0 ps, inside
 the scheduler.
 
-A few chains inside the store still miss the default split, because they pass
-a unit in the same cycle with 1300 ps of input delay: the fold adder's inputs
-from the outbound path through the partial sums and back (376 to 396 ps in the
-partial sums), the dirty query of the outbound path through the tags (440 to
-500 ps in the tags), and the snoop and fold requests that pass the outbound
-path into the banks' refusal of the ALU. The ALU's stall also passes the
-scheduler into ingress and the synchronization unit, and an ALU event passes
-the synchronization unit into the tags. Their worst slack in ``make synth`` is
-between +1066 and +1694 ps, so each has room for a split of its own.
+Other paths pass a unit in the same cycle and still enter it with the default
+input delay of 1300 ps, which leaves the unit in the middle less than its
+measured part before the output delay of its far port. They are the fold adder's inputs from the outbound path
+through the partial sums and back (376 to 396 ps in the partial sums), the
+dirty query of the outbound path, the watch query of the ALU and the pending
+query of the landing buffer through the tags (440 to 500 ps in the tags), the
+snoop, fold and victim requests that pass the outbound path and the banks
+into the banks' refusal of the ALU, the ALU's stall through the scheduler
+into ingress and the synchronization unit, and an ALU event through the
+synchronization unit into the tags. Their worst slack in ``make synth`` is
+between +1066 and +1990 ps, so each has room for a split of its own.
 The lookup also reaches the flops of the store's own snoop hold, which sit
 outside the five module runs.
 

@@ -52,8 +52,11 @@ input_delay 2050 [ports input {lookup_valid lookup_kind lookup_lte lookup_line l
   lookup_offset lookup_addend}]
 output_delay 1900 [ports output {bank_hold}]
 input_delay 700 [ports input {store_sched_bank_hold}]
-output_delay 800 [ports output {sched_ingress_disp_ready}]
-input_delay 1800 [ports input {sched_ingress_disp_ready}]
+
+# The request ready is late in the scheduler, and a snoop of the agent passes the scheduler's
+# input stage into it in the same cycle (1300 ps of input delay and 378 ps in the scheduler).
+output_delay 700 [ports output {sched_ingress_disp_ready}]
+input_delay 1900 [ports input {sched_ingress_disp_ready}]
 
 # A recheck passes the issue choice of the scheduler into its ready in the same cycle: 750 ps in
 # the synchronization unit, 1050 ps in the scheduler and 500 ps back in the synchronization unit.
@@ -72,8 +75,9 @@ input_delay 1600 [ports input {sched_ingress_merge_free_valid sched_ingress_merg
 # The victim choice of the tags takes the ALU occupancy, a release of the scheduler and the
 # partial sums' answer on the looked-up set in the same cycle, and its victim goes on to the
 # outbound path and the partial sums. The occupancy and the release have 500 ps up to the tags,
-# the set reaches the partial sums in 250 ps and their answer is back in 800 ps, and the victim
-# leaves the tags by 1700 ps, which leaves 700 ps in the outbound path and the partial sums.
+# the set reaches the partial sums in 250 ps, their partial flags are back in 800 ps and their
+# merge answer in 1100 ps, and the victim leaves the tags by 1700 ps, which leaves 700 ps in the
+# outbound path and the partial sums.
 output_delay 2000 [ports output {alu_occ sched_store_release_valid sched_store_release}]
 input_delay 600 [ports input {alu_occ release_valid release_req release_loc}]
 output_delay 2250 [ports output {query_set merge_size merge_offset}]

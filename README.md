@@ -257,13 +257,14 @@ requirements.
   release through the hit into the tags' way state (175 ps and 1,436 ps).
   The splits were checked against the worst path through every crossing pin
   of those ports in the full-size netlist before placement, and no module
-  run has been made under them. Chains inside the store (the fold adder's
-  inputs, the dirty query and the snoop and fold requests into the banks'
-  refusal of the ALU), the ALU's stall through the scheduler and an ALU
-  event through the synchronization unit still pass a unit with the default
-  1,300 ps of input delay. Each has at least 1,066 ps of slack in
-  `make synth` and needs a split of its own, and the module runs that hold
-  their ports will fail setup on them until then.
+  run has been made under them. Other paths still pass a unit in the same
+  cycle with no budget for the unit in the middle: the fold adder's inputs through the
+  partial sums, the dirty, watch and pending queries through the tags, the
+  store's bank requests through the outbound path and the banks into the
+  banks' refusal of the ALU, the ALU's stall through the scheduler and an
+  ALU event through the synchronization unit. Each has at least 1,066 ps of
+  slack in `make synth` and needs a split of its own, and the module runs
+  that hold their ports will fail setup on them until then.
 - `make pnr` is not clean on every module. Of its twelve runs, only
   `fau_ingress` and `fau_regs` have been laid out to the end under the
   current constraints, and both are clean. The runs of the store, the agent,
