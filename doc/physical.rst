@@ -262,10 +262,61 @@ The home node is laid out the same way by ``make pnr-home``, one run per
 unit of the reduced-size build with the flow settings above. Its snoop filter
 keeps 64 ``fakeram7_128x64`` macros at the reduced size, because
 ``fau_ram_1p`` maps every array to a macro and the reduced build only uses
-fewer rows of each. The line table (94,853 cells at the reduced size) is over
-the size of a run. Its transactions, CAMs and picks are separate modules, but
-the picks take their sizes from the table's parameters and the table keeps
-13,788 cells of its own, so the table has no run yet.
+fewer rows of each. The home node's runs use the settings above unchanged.
+
+In the snoop filter's run the flow's macro placer placed the 64 macros with
+2 um halos in a square core of 68,083 um2 (40%), and the power grid was
+inserted without a warning, so PDN-0179 did not recur there. After placement
+the run missed setup by 295.1 ps at WC on 1,426 endpoints and was stopped.
+Its worst path enters at ``table_sf_lookup_valid``, which keeps the default
+budget, spends 291 ps between the pin and its first logic gate and then
+passes the bank free and join terms into the line register of ``u_wait``. A
+smaller core, or pins placed next to the logic they feed, would shorten that
+wire, and the path also needs a budget of its own or a register.
+
+The detailed router of the data path's run reached 6.1 GB in its third pass,
+where it was killed when the machine ran out of memory, so a home run needs
+that much free memory beside the other jobs of the machine.
+
+The line table has 96,958 cells at the reduced size
+(``make synth-home REDUCED=1``), more than twice the 40,000 that a run takes,
+so it has no run. The cells of its parts are given below from the same
+synthesis. Hierarchical synthesis flattens a module under 1,000 gate
+equivalents into its parent, so the collector and the command part of a
+transaction are counted in ``fau_home_table_txn``, and the stage's own logic
+in the table's.
+
+=====================================  =========  ================  =====  =========
+Part                                   Instances  Cells each        Flops  Port bits
+=====================================  =========  ================  =====  =========
+``fau_home_table_txn``                 16         3,994 to 4,125    250    1,208
+``fau_home_table_out``, six picks in   1          13,764            742    8,682
+``fau_home_table_cam``                 4          1,393             58     797
+victim pick (``fau_home_table_pick``)  1          2,686             132    \-
+table and stage logic                  1          10,195            1,322  \-
+=====================================  =========  ================  =====  =========
+
+The transactions, the outbound part, the stage and the CAMs take their sizes
+from the package, so each can be a design of its own, and the table can be
+laid out in runs as the store is. One run of ``fau_home_table_txn`` serves
+all 16 transactions, because ``INDEX`` only sets the entry number that a
+transaction writes into its commands. The outbound part is laid out with its
+six picks, and the stage with its three CAMs. Three things are needed first:
+
+* The table's own logic (10,195 cells with the stage's) sits in
+  ``fau_home_table`` beside its parts, and a run lays out a module whole. It
+  must move into a submodule, which with the victim CAM and pick would hold
+  14,274 cells, so that the table only connects its parts. The victim pick
+  takes its width from the table and would stay inside that submodule.
+* The connections between the parts have no budgets and would take the
+  default of 1300 ps on each side. A pick grants in the cycle of the request
+  and of ``out_ready``, so a request passes from a transaction through a pick
+  and back, and ``sf_table_lookup_ready`` reaches the transactions through a
+  pick. Those paths need split budgets in ``syn/constraint.sdc``, found on the
+  netlist as those of the units were.
+* ``fau_home_table_out`` has 8,682 port bits for 13,764 cells, almost three
+  times the 3,251 that made ``fau_store_partial`` drop to 35%, so the size of
+  its core is set by its pins and it needs a much lower core utilization.
 
 ``repair_timing`` runs over both corners after clock tree synthesis and again
 after global routing. Setup is repaired where it is worst (WC) and hold where

@@ -427,7 +427,7 @@ the shipped size. Macros count as cells.
 
 ### Layout runs
 
-The reduced-size home node synthesizes to 201,557 cells with 72 macros
+The reduced-size home node synthesizes to 205,068 cells with 72 macros
 (`make synth-home REDUCED=1`), too many for one layout run. `make pnr-home`
 lays it out unit by unit through the same flow, from `syn/home_config.mk` and
 `syn/constraint.sdc`, one run after another, and prints the figures of every
@@ -436,36 +436,37 @@ carry the budgets of `syn/constraint.sdc`, so the parts of a path between
 units add up to the period with 100 ps of wire per crossing
 (`doc/physical.rst`). The snoop filter's run holds its tag, state and
 presence arrays in 64 `fakeram7_128x64` macros through `fau_ram_1p`, of which
-the reduced build uses 4 rows each. The line table has 94,853 cells at the
-reduced size, more than a run takes, and its submodules are parameterized by
-the table, so it is not in the default list and has no run.
+the reduced build uses 4 rows each. The line table has 96,958 cells at the
+reduced size, more than a run takes, so it is not in the default list and has
+no run. `doc/physical.rst` gives the cells of its parts and what a layout in
+submodule runs needs.
 
 Cells per unit before placement at the reduced size, from
-`make synth-home REDUCED=1` on the RTL before this release's line table
-split and reset fixes. Macros count as cells.
+`make synth-home REDUCED=1` on the RTL that the runs below were made
+from. Macros count as cells.
 
 | unit | cells | flops | macros | area (um2) |
 |------|------:|------:|-------:|-----------:|
-| `fau_home_ingress` | 12,482 | 2,045 | 0 | 1,682.7 |
-| `fau_home_table` | 94,853 | 6,427 | 0 | 10,757.1 |
-| `fau_home_sf` | 31,490 | 4,425 | 64 | 26,175.7 |
-| `fau_home_snoop` | 28,700 | 3,846 | 0 | 3,810.5 |
-| `fau_home_data` | 12,778 | 2,410 | 8 | 3,672.6 |
-| `fau_home_mem` | 15,727 | 3,103 | 0 | 2,294.0 |
-| `fau_home_regs` | 5,489 | 693 | 0 | 710.4 |
-| `fau_home_top` | 201,557 | 22,960 | 72 | 49,109.6 |
+| `fau_home_ingress` | 12,968 | 2,051 | 0 | 1,726.4 |
+| `fau_home_table` | 96,958 | 6,428 | 0 | 10,941.5 |
+| `fau_home_sf` | 31,506 | 4,475 | 64 | 26,172.8 |
+| `fau_home_snoop` | 29,610 | 3,846 | 0 | 3,905.4 |
+| `fau_home_data` | 12,776 | 2,418 | 8 | 3,667.4 |
+| `fau_home_mem` | 15,693 | 3,103 | 0 | 2,282.9 |
+| `fau_home_regs` | 5,519 | 693 | 0 | 722.0 |
+| `fau_home_top` | 205,068 | 23,025 | 72 | 49,425.1 |
 
 Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
 
 | run | attempts | how far it got | figures | clean |
 |-----|---------:|----------------|---------|-------|
-| `fau_home_regs` | 0 | not started, the machine's layout slot was taken by the FAU's runs | | not run |
-| `fau_home_mem` | 0 | not started | | not run |
-| `fau_home_data` | 0 | not started | | not run |
-| `fau_home_ingress` | 0 | not started | | not run |
+| `fau_home_data` | 1 | detailed routing, third pass at 50%, where the router was killed when the machine ran out of memory | after global routing 16,200 instances with tap cells, 8 macros, core 9,213 um2, 43.2% utilization, worst setup slack +6.2 ps (WC, `data_ingress_wb_ready`), worst hold slack +10.1 ps (BC), no setup or hold violation, 401 hold buffers from clock tree synthesis and 504 from global routing, no routing overflow. The router's first pass left 4,222 violations and its second 640. | not finished |
+| `fau_home_sf` | 1 | placement, stopped at the start of clock tree synthesis because setup was missed far | after detailed placement 39,836 instances with tap cells, 64 macros placed with 2 um halos, core 68,083 um2, 40.8% utilization, power grid inserted without warning, worst setup slack -295.1 ps (WC) and total -305,038 ps on 1,426 endpoints, worst hold slack +21.1 ps before clock tree synthesis. The worst path runs from `table_sf_lookup_valid` through the bank free and join terms into the line register of `u_wait`, and spends 291 ps between the pin and its first logic gate. | no |
 | `fau_home_snoop` | 0 | not started | | not run |
-| `fau_home_sf` | 0 | not started | | not run |
-| `fau_home_table` | 0 | not started, over 40,000 cells at the reduced size | | not run |
+| `fau_home_mem` | 0 | not started | | not run |
+| `fau_home_regs` | 0 | not started | | not run |
+| `fau_home_ingress` | 0 | not started | | not run |
+| `fau_home_table` | 0 | not started, over 40,000 cells at the reduced size | 96,958 cells before placement | not run |
 
 ### Known issues
 
@@ -512,11 +513,15 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   and 7) and do not reach a full line table. The order among several waiters
   of one set, the snoop engine, the data path, ingress and the register file
   have no proof.
-- The home node has no layout run. `make pnr-home` holds the units' runs and
-  their port budgets, and none of its runs has been made. The line table
-  (94,853 cells at the reduced size, `make synth-home REDUCED=1`) is over the
-  size of a run and is left out, because its picks take their sizes from the
-  table and the table keeps 13,788 cells of its own.
+- The home node has no finished layout run. The data path's run reached
+  detailed routing with no setup or hold violation after global routing and
+  was killed by the machine running out of memory, at 6.1 GB of its own. The
+  snoop filter's run missed setup by 295.1 ps after placement and was
+  stopped, and the other units were not run (see Layout runs). The line
+  table (96,958 cells at the reduced size, `make synth-home REDUCED=1`) is
+  over the size of a run. It can be laid out in submodule runs once its own
+  logic is a module, its inner connections have budgets and its outbound
+  part gets a core that holds 8,682 port bits (`doc/physical.rst`).
 - The request event of ingress is fed in the same cycle from the request
   channel's ports and counted in the register file. Before placement the
   path from `agent_home_req` to the request counter has +139.2 ps of slack
