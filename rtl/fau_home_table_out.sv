@@ -172,8 +172,9 @@ module fau_home_table_out
   );
 
   fau_home_table_pick #(
-      .N(LTE),
-      .W(UPDATE_W)
+      .N         (LTE),
+      .W         (UPDATE_W),
+      .LATE_READY(1'b1)
   ) u_update_pick (
       .clk         (clk),
       .rst_n       (rst_n),
