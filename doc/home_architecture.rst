@@ -100,12 +100,19 @@ A request with a reserved opcode, or from an agent whose ready was low when it
 was taken, is logged and dropped. A request that leaves is written to its
 buffer entry and passed to the table in the same cycle. If its agent's ready
 falls while it waits in the queue, it is passed on with ``gone`` set, as a
-request in the buffer would be.
+request in the buffer would be. The ``gone`` passed to the table covers the
+falls before the cycle the request leaves, because the ready at the port
+would reach the table's search too late. A fall in that cycle is written to
+the buffer entry at once, and the table's request stage sees it in
+``ingress_agent_ready`` in the next cycle and records it while the request
+waits in the stage.
 
 A CompAck goes to the table in the cycle it is taken unless an older one
 waits. A CompAck whose agent's ready falls while it waits still goes to the
 table, marked with ``ingress_table_ack_gone`` so that it is not logged when no
-transaction takes it. Ingress reports the agents of the CompAcks that wait
+transaction takes it. As for requests, the mark leaves out a fall in the cycle
+the CompAck is passed on, and the table's CompAck stage does not log a
+CompAck whose agent is not ready in ``ingress_agent_ready``. Ingress reports the agents of the CompAcks that wait
 (``ingress_table_ack_agents``), because the transaction of a reset requester
 waits for its CompAck when a write-back of the requester is kept for it.
 The error report of ingress takes one entry a cycle, a request ahead of a

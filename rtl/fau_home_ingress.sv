@@ -69,6 +69,7 @@ module fau_home_ingress
   home_req_t                                      req;
   logic                                           req_live;
   logic                                           req_gone;
+  logic                                           req_gone_held;
   logic                                           req_done;
   logic                                           req_reserved;
   logic                                           req_bad;
@@ -90,7 +91,7 @@ module fau_home_ingress
   logic                                           ack_valid;
   home_ack_t                                      ack;
   logic                                           ack_live;
-  logic                                           ack_gone;
+  logic                                           ack_gone_held;
   logic                                           ack_done;
   logic                                           ack_err;
 
@@ -173,6 +174,7 @@ module fau_home_ingress
       .out_data      (req),
       .out_live      (req_live),
       .out_gone      (req_gone),
+      .out_gone_held (req_gone_held),
       .out_done      (req_done),
       // verilator lint_off PINCONNECTEMPTY
       .wait_agents   (),
@@ -255,12 +257,15 @@ module fau_home_ingress
     ingress_table_rb_rd.gone = rb_gone_q[table_ingress_rb_rd_entry];
   end
 
+  // The gone flags passed to the table leave out a fall in the current cycle, because the port's
+  // ready would reach the table too late. The table sees that fall in ingress_agent_ready one
+  // cycle later, and the buffer entry records it at once.
   assign ingress_table_req_valid = req_accept;
   assign ingress_table_req.entry = alloc_entry;
   assign ingress_table_req.req.agent = req.agent;
   assign ingress_table_req.req.trk = req.trk;
   assign ingress_table_req.req.op = req.op;
-  assign ingress_table_req.req.gone = req_gone;
+  assign ingress_table_req.req.gone = req_gone_held;
   assign ingress_table_req.line = req.line;
   assign ingress_regs_req_event = req_accept;
 
@@ -284,7 +289,10 @@ module fau_home_ingress
       // verilator lint_on PINCONNECTEMPTY
       .out_data      (ack),
       .out_live      (ack_live),
-      .out_gone      (ack_gone),
+      // verilator lint_off PINCONNECTEMPTY
+      .out_gone      (),
+      // verilator lint_on PINCONNECTEMPTY
+      .out_gone_held (ack_gone_held),
       .out_done      (ack_done),
       .wait_agents   (ingress_table_ack_agents),
       .agent_fell    (agent_fell)
@@ -295,7 +303,7 @@ module fau_home_ingress
   assign ack_err = ack_valid && home_ready && !ack_live && !req_err;
   assign ingress_table_ack_valid = ack_valid && home_ready && ack_live;
   assign ingress_table_ack = ack;
-  assign ingress_table_ack_gone = ack_gone;
+  assign ingress_table_ack_gone = ack_gone_held;
   assign ack_done = ack_err || (ack_valid && home_ready && ack_live && table_ingress_ack_ready);
 
   // write-back beats

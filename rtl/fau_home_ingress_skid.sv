@@ -22,6 +22,7 @@ module fau_home_ingress_skid
     output logic [       WIDTH-1:0] out_data,
     output logic                    out_live,
     output logic                    out_gone,
+    output logic                    out_gone_held,
     input  logic                    out_done,
     output logic [ HOME_AGENTS-1:0] wait_agents,
 
@@ -68,6 +69,7 @@ module fau_home_ingress_skid
   assign out_data       = waiting ? entry_q[0].data : in_data;
   assign out_live       = waiting ? entry_q[0].live : in_live;
   assign out_gone       = waiting && gone_now[0];
+  assign out_gone_held  = waiting && gone_q[0];
 
   // agents of the transfers waiting here that were taken live
   always_comb begin

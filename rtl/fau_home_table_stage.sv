@@ -128,22 +128,26 @@ module fau_home_table_stage
     else table_ingress_req_ready = table_ingress_req_ready && (gen_free_q != '0);
   end
 
+  // a request records the fall of its agent while it waits here, as in the request buffer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req1_valid_q <= 1'b0;
       req1_q       <= '0;
     end else begin
       if (req_take) req1_q <= ingress_table_req;
+      else if (req1_valid_q && !ingress_agent_ready[req1_q.req.agent]) req1_q.req.gone <= 1'b1;
       if (req_take) req1_valid_q <= 1'b1;
       else if (req_go) req1_valid_q <= 1'b0;
     end
   end
 
   // CompAck stage, never stalls
-  // a CompAck whose agent fell while it waited in ingress goes unlogged, because the
-  // transaction it belongs to waits for it
+  // A CompAck whose agent fell while it waited in ingress goes unlogged, because the
+  // transaction it belongs to waits for it. A fall in the cycle ingress passed it on shows in
+  // the agent ready of this stage.
   assign table_ingress_ack_ready = run_q;
-  assign ack_err = ack1_valid_q && (ack_hit == '0) && !ack1_gone_q;
+  assign ack_err = ack1_valid_q && (ack_hit == '0) && !ack1_gone_q &&
+      ingress_agent_ready[ack1_agent_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

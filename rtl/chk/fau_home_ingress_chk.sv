@@ -131,7 +131,8 @@ module fau_home_ingress_chk
     end
   end
 
-  // the oldest waiting transfer, or the one taken now when none waits
+  // the oldest waiting transfer, or the one taken now when none waits, with the falls of its
+  // agent before this cycle
   assign req_in.req = agent_home_req;
   assign req_in.live = agent_home_ready[agent_home_req.agent];
   assign req_in.gone = 1'b0;
@@ -145,10 +146,8 @@ module fau_home_ingress_chk
   always_comb begin
     req_head_valid = (req_count_q != '0) || req_take;
     req_head       = (req_count_q != '0) ? req_q[0] : req_in;
-    if (req_count_q != '0) req_head.gone = req_q[0].gone || agent_fell[req_q[0].req.agent];
     ack_head_valid = (ack_count_q != '0) || ack_take;
     ack_head       = (ack_count_q != '0) ? ack_q[0] : ack_in;
-    if (ack_count_q != '0) ack_head.gone = ack_q[0].gone || agent_fell[ack_q[0].ack.agent];
     wb_head_valid = (wb_count_q != '0);
     wb_head       = wb_q[0];
   end
