@@ -125,13 +125,18 @@ which the ready guarantees. An entry of any pool can hold a queue. When the
 transaction of a write-back or eviction entry ends and requests wait behind
 it, the queue moves to a free general entry, and the reserved entry frees.
 The request at the head of a queue starts its transaction once the previous
-one of the line has ended. When the queue is empty the entry retires. A
+one of the line has ended. Its liveness (the agent's ready, the sweep mask and
+``gone``) is checked once by the table for the request stage and once for the
+request buffer read, and the starting entry takes the result. When the queue is empty the entry retires. A
 request's buffer entry is freed (``table_ingress_rb_free``) when its
 transaction ends.
 
 CompAcks and write-back headers are compared with the active lines by CAM
 ports of their own. A snoop filter victim is compared too, to find a victim
-whose line became active after the victim was chosen.
+whose line became active after the victim was chosen. Each port registers the
+compare and patches it with the entry allocated in the previous cycle. Besides
+the match vector it gives whether any entry matched, without decoding the
+allocated entry's index, for the allocation decision and the request ready.
 
 The line table is split into these modules.
 

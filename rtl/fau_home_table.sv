@@ -156,6 +156,7 @@ module fau_home_table
   logic                                                wb1_valid_q;
   home_wb_hdr_t                                        wb1_q;
   logic            [         LTE-1:0]                  wb_match;
+  logic                                                wb_found;
   logic            [         LTE-1:0]                  wb_join;
   logic            [         LTE-1:0]                  wb_keep;
   logic            [         LTE-1:0]                  wb_hold;
@@ -168,7 +169,7 @@ module fau_home_table
   victim_cmd_t                                         vic0;
   logic                                                vic1_valid_q;
   victim_cmd_t                                         vic1_q;
-  logic            [         LTE-1:0]                  vic_match;
+  logic                                                vic_found;
   logic                                                vic_busy;
 
   // finish, head load and hand-over
@@ -193,6 +194,7 @@ module fau_home_table
   logic            [         LTE-1:0]                  start_wb;
   logic            [         LTE-1:0]                  start_evict;
   logic                                                req1_live;
+  logic                                                head_live;
   logic                                                lookup_direct_valid;
   home_sf_lookup_t                                     lookup_direct;
   logic                                                lookup_direct_gnt;
@@ -303,6 +305,7 @@ module fau_home_table
       .wb1_valid_q            (wb1_valid_q),
       .wb1_q                  (wb1_q),
       .wb_match               (wb_match),
+      .wb_found               (wb_found),
       .wb_drop                (wb_drop),
       .wb_err                 (wb_err),
       .wb_go                  (wb_go),
@@ -329,7 +332,6 @@ module fau_home_table
       .out_data    (vic0),
       .gnt         (victim_gnt)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   fau_home_table_cam u_victim_cam (
       .clk        (clk),
@@ -342,11 +344,13 @@ module fau_home_table
       .alloc_valid(alloc_rec_valid_q),
       .alloc_lte  (alloc_rec_lte_q),
       .alloc_line (alloc_rec_line_q),
-      .match      (vic_match)
+      .match      (),
+      .hit        (vic_found)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   assign vic0_valid = victim_pick_valid;
-  assign vic_busy   = vic1_valid_q && (vic_match != '0);
+  assign vic_busy   = vic1_valid_q && vic_found;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -368,7 +372,7 @@ module fau_home_table
   assign evict_pick = home_lte_index(evict_free);
   assign move_lte = home_lte_index(move_arb);
 
-  assign alloc_wb = wb1_valid_q && (wb_match == '0) && (wb_free != '0);
+  assign alloc_wb = wb1_valid_q && !wb_found && (wb_free != '0);
   assign alloc_victim = vic1_valid_q && !vic_busy && (evict_free != '0) && !alloc_wb;
   assign alloc_req = req_miss && (gen_free != '0) && !alloc_wb && !alloc_victim;
   assign alloc_move = (move_want != '0) && (gen_free != '0) && !alloc_wb && !alloc_victim &&
@@ -480,8 +484,12 @@ module fau_home_table
     if (alloc_victim) start_evict[evict_pick] = 1'b1;
   end
 
-  // a new entry takes the lookup port directly when no other entry waits for it, and the
-  // entry's own liveness check is repeated here so that a request to be skipped never bids
+  // the liveness of a head read is checked once here rather than in every entry
+  assign head_live = ingress_agent_ready[ingress_table_rb_rd.agent] &&
+      !ingress_sweep_mask[ingress_table_rb_rd.agent] && !ingress_table_rb_rd.gone;
+
+  // a new entry takes the lookup port directly when no other entry waits for it, and a request
+  // to be skipped never bids
   assign req1_live = ingress_agent_ready[req1_q.req.agent] &&
       !ingress_sweep_mask[req1_q.req.agent] && !req1_q.req.gone;
   assign lookup_direct_valid = (alloc_req && req1_live) || alloc_wb;
@@ -588,6 +596,8 @@ module fau_home_table
         .start_req(start_req[i]),
         .start_req_info   ((head_rd_valid_q && head_rd_lte_q == HOME_LTE_W'(i)) ?
                            ingress_table_rb_rd : req1_q.req),
+        .start_req_live   ((head_rd_valid_q && head_rd_lte_q == HOME_LTE_W'(i)) ?
+                           head_live : req1_live),
         .start_wb(start_wb[i]),
         .start_wb_hdr(wb1_q),
         .start_evict(start_evict[i]),

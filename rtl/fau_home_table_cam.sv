@@ -15,12 +15,14 @@ module fau_home_table_cam
     input logic [ HOME_LTE_W-1:0] alloc_lte,
     input logic [HOME_LINE_W-1:0] alloc_line,
 
-    output logic [HOME_LTE-1:0] match
+    output logic [HOME_LTE-1:0] match,
+    output logic                hit
 );
 
   logic [HOME_LINE_W-1:0] key_q;
   logic [   HOME_LTE-1:0] match_q;
   logic [   HOME_LTE-1:0] compare;
+  logic                   alloc_hit;
 
   always_comb begin
     for (int i = 0; i < HOME_LTE; i++) begin
@@ -29,8 +31,11 @@ module fau_home_table_cam
   end
 
   // the registered compare misses entries retired or allocated since, so both are patched here
-  assign match = (match_q & lte_active) |
-      ((alloc_valid && (alloc_line == key_q)) ? (HOME_LTE'(1) << alloc_lte) : '0);
+  assign alloc_hit = alloc_valid && (alloc_line == key_q);
+  assign match = (match_q & lte_active) | (alloc_hit ? (HOME_LTE'(1) << alloc_lte) : '0);
+
+  // any match without the decode of the allocated index, for the allocation decision
+  assign hit = ((match_q & lte_active) != '0) || alloc_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

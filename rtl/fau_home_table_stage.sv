@@ -51,6 +51,7 @@ module fau_home_table_stage
     output logic                        wb1_valid_q,
     output home_wb_hdr_t                wb1_q,
     output logic         [HOME_LTE-1:0] wb_match,
+    output logic                        wb_found,
     output logic                        wb_drop,
     output logic                        wb_err,
     output logic                        wb_go,
@@ -65,6 +66,7 @@ module fau_home_table_stage
   localparam int unsigned GEN_CNT_W = $clog2(HOME_LTE_GEN + 1);
 
   logic req_take;
+  logic req_found;
   logic ack1_gone_q;
   logic wb_matched;
   logic wb_joined;
@@ -81,7 +83,8 @@ module fau_home_table_stage
       .alloc_valid(alloc_rec_valid_q),
       .alloc_lte  (alloc_rec_lte_q),
       .alloc_line (alloc_rec_line_q),
-      .match      (req_match)
+      .match      (req_match),
+      .hit        (req_found)
   );
 
   fau_home_table_cam u_ack_cam (
@@ -95,7 +98,10 @@ module fau_home_table_stage
       .alloc_valid(alloc_rec_valid_q),
       .alloc_lte  (alloc_rec_lte_q),
       .alloc_line (alloc_rec_line_q),
-      .match      (ack_match)
+      .match      (ack_match),
+      // verilator lint_off PINCONNECTEMPTY
+      .hit        ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   fau_home_table_cam u_wb_cam (
@@ -109,13 +115,14 @@ module fau_home_table_stage
       .alloc_valid(alloc_rec_valid_q),
       .alloc_lte  (alloc_rec_lte_q),
       .alloc_line (alloc_rec_line_q),
-      .match      (wb_match)
+      .match      (wb_match),
+      .hit        (wb_found)
   );
 
   // request stage
-  assign req_hit = req1_valid_q && (req_match != '0);
+  assign req_hit = req1_valid_q && req_found;
   assign req_hit_lte = home_lte_index(req_match);
-  assign req_miss = req1_valid_q && (req_match == '0);
+  assign req_miss = req1_valid_q && !req_found;
   assign req_go = req_hit || alloc_req;
   assign req_take = ingress_table_req_valid && table_ingress_req_ready;
   assign append = req_hit ? (LTE'(1) << req_hit_lte) : '0;
@@ -166,7 +173,7 @@ module fau_home_table_stage
   end
 
   // write-back header stage
-  assign wb_matched = wb1_valid_q && (wb_match != '0);
+  assign wb_matched = wb1_valid_q && wb_found;
   assign wb_joined = (wb_join != '0) || (wb_keep != '0);
   assign wb_drop = wb_matched && (wb_hold == '0) && !wb_joined && !ack_err;
   assign wb_err = wb_drop && ingress_agent_ready[wb1_q.agent] && !ingress_sweep_mask[wb1_q.agent];

@@ -14,6 +14,7 @@ module fau_home_table_txn
     // transaction start
     input logic                            start_req,
     input home_rb_t                        start_req_info,
+    input logic                            start_req_live,
     input logic                            start_wb,
     // the line of a write-back is the entry's own line
     // verilator lint_off UNUSEDSIGNAL
@@ -366,8 +367,7 @@ module fau_home_table_txn
         T_IDLE: begin
           if (start_req) begin
             kind_q <= K_REQ;
-            if (agent_ready[start_req_info.agent] && !sweep_mask[start_req_info.agent] &&
-                !start_req_info.gone) begin
+            if (start_req_live) begin
               // the table may have sent the lookup directly at the start
               state_q <= lookup_gnt ? T_RESULT : T_LOOKUP;
             end else begin
@@ -478,10 +478,7 @@ module fau_home_table_txn
         claim_held_q <= 1'b1;
       end
       if (update_gnt && update.release_claim) claim_held_q <= 1'b0;
-      if (state_q == T_IDLE && start_req) begin
-        skip_q <= !(agent_ready[start_req_info.agent] && !sweep_mask[start_req_info.agent] &&
-                !start_req_info.gone);
-      end
+      if (state_q == T_IDLE && start_req) skip_q <= !start_req_live;
 
       // an owner seen in reset after the lookup answers misses that its write-back never follows
       if (state_q == T_IDLE) owner_reset_q <= 1'b0;
