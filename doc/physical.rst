@@ -37,12 +37,18 @@ into three or four parts.
 =============================  =================  =================
 Ports                          input delay (max)  output delay (max)
 =============================  =================  =================
-``table_ingress_req_ready``    1100 ps            1500 ps
-``ingress_table_req_valid``    1700 ps            900 ps
-``table_ingress_rb_rd_entry``  900 ps             1700 ps
-``ingress_table_rb_rd``        1700 ps            900 ps
-``ingress_table_ack_valid``    1800 ps            800 ps
+``table_ingress_req_ready``    1200 ps            1400 ps
+``ingress_table_req_valid``    1900 ps            700 ps
+``ingress_table_req``          1800 ps            800 ps
+``table_ingress_rb_rd_entry``  400 ps             2200 ps
+``ingress_table_rb_rd``        1200 ps            1400 ps
+``ingress_table_ack_valid``    1850 ps            750 ps
 ``ingress_table_ack``          1800 ps            800 ps
+``ingress_table_ack_gone``     1800 ps            800 ps
+``ingress_agent_ready``        400 ps             2100 ps
+``ingress_table_ack_agents``   400 ps             2100 ps
+``ingress_table_wb_agents``    400 ps             2100 ps
+``data_ingress_wbuf_free``     700 ps             1900 ps
 ``ingress_regs_req_event``     \-                 750 ps
 ``mem_regs_read_event``        \-                 750 ps
 ``mem_regs_write_event``       \-                 750 ps
@@ -54,6 +60,7 @@ Ports                          input delay (max)  output delay (max)
 ``table_sf_update_valid``      500 ps             2100 ps
 ``table_sf_update``            500 ps             2100 ps
 ``sf_table_lookup_ready``      1700 ps            900 ps
+``sf_table_update_ready``      1700 ps            \-
 ``ingress_sweep_mask``         800 ps             1800 ps
 ``snoop_data_beat_valid``      600 ps             2000 ps
 ``mem_data_beat_valid``        600 ps             2000 ps
@@ -80,17 +87,25 @@ banks and the requesters, and ``alu_store_rd_valid``, ``alu_store_rd_addr``,
 matching ``*_gnt`` ports and ``store_alu_rd_gnt``.
 
 In the home node the line table's request ready passes ingress into the
-request valid (1000 ps in the table, 500 ps in ingress and 800 ps in the
-table), and the request buffer read leaves the table, reads the buffer in
-ingress and returns (800, 700 and 800 ps). A request, a CompAck or an agent
+request valid (1100 ps in the table, 600 ps in ingress and 600 ps in the
+table), and the request buffer read leaves a flop of the table, reads the
+buffer in ingress and returns to start a transaction (300, 700 and 1300 ps). A request, a CompAck or an agent
 ready at the block's ports passes ingress into the table or a counter of the
 register file in the same cycle, and the memory readies pass the memory
 interface into a counter. Of the 1200 ps that the block's port delay leaves
 inside the block, 450 ps go to ingress or the memory interface and 650 ps to
-the register file, or 400 ps to ingress and 600 ps to the table. A fill
+the register file. Ingress and the table share them as 500 and 600 ps for the
+request valid, 450 and 650 ps for the CompAck valid, and 400 and 700 ps for
+the request and the CompAck, whose lines the table compares with every entry.
+The agent ready and the agents of the CompAcks and write-backs waiting in
+ingress leave ingress from flops or a decoder of flops and have 300 ps for
+their fan-out. The write buffer's free line count is
+added up from slot flops in the data path and compared in ingress for the
+write-back channel's ready (600 and 500 ps). A fill
 command reaches the write-back ready and the write buffer read ready of the
 data path (800, 700 and 800 ps). An update of the snoop filter blocks the
-lookup of its bank in the same cycle (400 ps in the table, 1100 ps in the
+lookup of its bank in the same cycle, and the snoop filter answers the
+update's ready from the update offered (400 ps in the table, 1100 ps in the
 snoop filter and 800 ps in the table). The sweep mask passes the table on its
 way to the snoop filter (700, 400 and 1200 ps). Memory and snoop beats take
 turns at the fill buffer, so each ready of the data path depends on the other

@@ -54,25 +54,40 @@ output_delay 900 [ports output {fau_apb_* home_apb_*}]
 input_delay 400 [ports input {ready home_ready}]
 
 # Home node: the line table's request ready passes ingress into the request valid, and the
-# request buffer read passes ingress back to the table. The table takes 1000 ps for the ready
-# and 800 ps for the entry, ingress 500 and 700 ps.
-output_delay 1500 [ports output {table_ingress_req_ready}]
-input_delay 1100 [ports input {table_ingress_req_ready}]
-output_delay 900 [ports output {ingress_table_req_valid}]
-input_delay 1700 [ports input {ingress_table_req_valid}]
-output_delay 1700 [ports output {table_ingress_rb_rd_entry*}]
-input_delay 900 [ports input {table_ingress_rb_rd_entry*}]
-output_delay 900 [ports output {ingress_table_rb_rd*}]
-input_delay 1700 [ports input {ingress_table_rb_rd*}]
+# request buffer read passes ingress back to the table. The table takes 1100 ps for the ready
+# and 600 ps for the valid, ingress 600 ps between them. The buffer read leaves a flop of
+# the table and takes 300 ps there, 700 ps in ingress and 1300 ps back in the table, where
+# it starts a transaction.
+output_delay 1400 [ports output {table_ingress_req_ready}]
+input_delay 1200 [ports input {table_ingress_req_ready}]
+output_delay 700 [ports output {ingress_table_req_valid}]
+input_delay 1900 [ports input {ingress_table_req_valid}]
+output_delay 2200 [ports output {table_ingress_rb_rd_entry*}]
+input_delay 400 [ports input {table_ingress_rb_rd_entry*}]
+output_delay 1400 [ports output {ingress_table_rb_rd*}]
+input_delay 1200 [ports input {ingress_table_rb_rd*}]
 
 # A request, a CompAck or an agent ready at the block's ports reaches the table or a counter
 # of the register file in the same cycle, as do the memory readies. The 1200 ps inside the
 # block are split into 450 ps in ingress or the memory interface and 650 ps in the register
-# file, or 400 ps in ingress and 600 ps in the table.
+# file, or 500 ps in ingress and 600 ps in the table for a request valid, 450 and 650 ps for
+# a CompAck valid, and 400 and 700 ps for the request and CompAck themselves.
 output_delay 750 [ports output {ingress_regs_req_event mem_regs_read_event mem_regs_write_event}]
 input_delay 1850 [ports input {unit_regs_events*}]
-output_delay 800 [ports output {ingress_table_ack*}]
-input_delay 1800 [ports input {ingress_table_ack*}]
+output_delay 750 [ports output {ingress_table_ack_valid}]
+input_delay 1850 [ports input {ingress_table_ack_valid}]
+output_delay 800 [ports output {ingress_table_req[*] ingress_table_ack[*] ingress_table_ack_gone}]
+input_delay 1800 [ports input {ingress_table_req[*] ingress_table_ack[*] ingress_table_ack_gone}]
+
+# Agent state leaves ingress from flops or a decoder of flops, which leaves 300 ps for the
+# fan-out to the units.
+output_delay 2100 [ports output {ingress_agent_ready* ingress_table_ack_agents* ingress_table_wb_agents*}]
+input_delay 400 [ports input {ingress_agent_ready* ingress_table_ack_agents* ingress_table_wb_agents*}]
+
+# the free line count of the write buffer is added up from slot flops in the data path and
+# compared in ingress for the write-back channel ready: 600 ps and 500 ps
+output_delay 1900 [ports output {data_ingress_wbuf_free*}]
+input_delay 700 [ports input {data_ingress_wbuf_free*}]
 
 # a fill command reaches the write-back ready and the write buffer read ready of the data
 # path in the same cycle: 800 ps in the table, 700 ps in the data path and 800 ps in ingress
@@ -82,12 +97,13 @@ input_delay 900 [ports input {table_data_fill*}]
 output_delay 900 [ports output {data_ingress_wb_ready data_mem_wbuf_rd_ready}]
 input_delay 1700 [ports input {data_ingress_wb_ready data_mem_wbuf_rd_ready}]
 
-# an update of the snoop filter blocks its lookup in the same cycle: 400 ps in the table,
-# 1100 ps in the snoop filter and 800 ps back in the table
+# an update of the snoop filter blocks its lookup in the same cycle, and the snoop filter
+# answers the update's own ready from the update offered: 400 ps in the table, 1100 ps in the
+# snoop filter and 800 ps back in the table
 output_delay 2100 [ports output {table_sf_update*}]
 input_delay 500 [ports input {table_sf_update*}]
 output_delay 900 [ports output {sf_table_lookup_ready}]
-input_delay 1700 [ports input {sf_table_lookup_ready}]
+input_delay 1700 [ports input {sf_table_lookup_ready sf_table_update_ready}]
 
 # the sweep mask passes the table on its way to the snoop filter: 700 ps in ingress, 400 ps
 # in the table and 1200 ps in the snoop filter
