@@ -162,12 +162,11 @@ Each command channel of the table (lookup, update, snoop job, memory read and
 write, fill, copy and victim) has a pick that chooses among the entries that
 want it by round robin and registers the winner, so the channel's valid and
 command come from flops. A pick loads when its register is empty or taken in
-the same cycle. The update pick holds two commands and loads whenever its
-second slot is empty. The snoop filter derives ``sf_table_update_ready`` from
-the update it is offered, so the ready arrives late in the cycle and would
-not fit through the arbiter, the command mux and the grants of the entries.
-The ready only moves the second command forward and ends the wait of the entry
-whose update was taken. An entry has at most one update in the pick.
+the same cycle. The snoop filter derives ``sf_table_update_ready`` and
+``sf_table_lookup_ready`` from the commands it is offered, so these readies
+arrive late. The arbiter's grant is empty without a request, so a ready only
+gates the grants to the entries, the arbiter's advance and the register's load
+at their last gate, and the arbitration itself never waits for it.
 
 Transactions
 ------------

@@ -172,9 +172,8 @@ module fau_home_table_out
   );
 
   fau_home_table_pick #(
-      .N         (LTE),
-      .W         (UPDATE_W),
-      .LATE_READY(1'b1)
+      .N(LTE),
+      .W(UPDATE_W)
   ) u_update_pick (
       .clk         (clk),
       .rst_n       (rst_n),

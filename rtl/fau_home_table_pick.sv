@@ -1,7 +1,6 @@
 module fau_home_table_pick #(
-    parameter int unsigned N          = 4,
-    parameter int unsigned W          = 8,
-    parameter bit          LATE_READY = 1'b0
+    parameter int unsigned N = 4,
+    parameter int unsigned W = 8
 ) (
     input  logic                clk,
     input  logic                rst_n,
@@ -17,19 +16,29 @@ module fau_home_table_pick #(
 );
 
   logic         open;
+  logic         want_any;
   logic         arb_load;
   logic         load;
   logic [N-1:0] arb_gnt;
   logic [W-1:0] pick_data;
-  logic [W-1:0] load_data;
+  logic         valid_q;
+  logic [W-1:0] data_q;
 
   // the pick is registered so that a late requester never changes a waiting command
   // a direct request is loaded only when no requester waits, so it keeps its late valid off the
   // arbiter and cannot starve anyone
-  assign arb_load = (want != '0) && open;
-  assign direct_gnt = direct_valid && (want == '0) && open;
+  assign open = !valid_q || out_ready;
+  assign want_any = (want != '0);
+  assign arb_load = want_any && open;
+  assign direct_gnt = direct_valid && !want_any && open;
   assign load = arb_load || direct_gnt;
-  assign gnt = arb_load ? arb_gnt : '0;
+
+  // The arbiter grants nothing without a request, so its grant and advance are gated by the
+  // ready alone. A ready that the consumer derives from the offered command then only passes
+  // the last gate before the entries.
+  assign gnt = open ? arb_gnt : '0;
+  assign out_valid = valid_q;
+  assign out_data = data_q;
 
   fau_rr_arb #(
       .N(N)
@@ -37,7 +46,7 @@ module fau_home_table_pick #(
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (want),
-      .advance(arb_load),
+      .advance(open),
       .gnt    (arb_gnt)
   );
 
@@ -47,61 +56,16 @@ module fau_home_table_pick #(
       if (arb_gnt[i]) pick_data = pick_data | data[i];
     end
   end
-  assign load_data = direct_gnt ? direct_data : pick_data;
 
-  if (LATE_READY) begin : g_queue
-    logic [1:0]        valid_q;
-    logic [1:0][W-1:0] data_q;
-    logic              take;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_q <= 1'b0;
+    else if (load) valid_q <= 1'b1;
+    else if (out_ready) valid_q <= 1'b0;
+  end
 
-    // A ready that the consumer derives from the offered command arrives too late to steer
-    // the arbiter, so a second slot lets the pick load from the slot count alone.
-    assign open = !valid_q[1];
-    assign take = valid_q[0] && out_ready;
-    assign out_valid = valid_q[0];
-    assign out_data = data_q[0];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        valid_q <= '0;
-      end else begin
-        if (take) begin
-          valid_q[0] <= valid_q[1] || load;
-          valid_q[1] <= 1'b0;
-        end else if (load) begin
-          valid_q[0] <= 1'b1;
-          valid_q[1] <= valid_q[0];
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        data_q <= '0;
-      end else begin
-        if (take) data_q[0] <= valid_q[1] ? data_q[1] : load_data;
-        else if (load && !valid_q[0]) data_q[0] <= load_data;
-        if (load && valid_q[0] && !take) data_q[1] <= load_data;
-      end
-    end
-  end else begin : g_single
-    logic         valid_q;
-    logic [W-1:0] data_q;
-
-    assign open = !valid_q || out_ready;
-    assign out_valid = valid_q;
-    assign out_data = data_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) valid_q <= 1'b0;
-      else if (load) valid_q <= 1'b1;
-      else if (out_ready) valid_q <= 1'b0;
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) data_q <= '0;
-      else if (load) data_q <= load_data;
-    end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) data_q <= '0;
+    else if (load) data_q <= direct_gnt ? direct_data : pick_data;
   end
 
 endmodule
