@@ -111,25 +111,26 @@ A CompAck goes to the table in the cycle it is taken unless an older one
 waits. A CompAck whose agent's ready falls while it waits still goes to the
 table, marked with ``ingress_table_ack_gone`` so that it is not logged when no
 transaction takes it. As for requests, the mark leaves out a fall in the cycle
-the CompAck is passed on, and the table's CompAck stage does not log a
-CompAck whose agent is not ready in ``ingress_agent_ready``. Ingress reports the agents of the CompAcks that wait
-(``ingress_table_ack_agents``), because the transaction of a reset requester
-waits for its CompAck when a write-back of the requester is kept for it.
-The error report of ingress takes one entry a cycle, a request ahead of a
-CompAck ahead of a write-back beat, and the others wait in their queues.
+the CompAck is passed on, and the table's CompAck stage does not log a CompAck
+whose agent is not ready in ``ingress_agent_ready``. Ingress reports the
+agents of the CompAcks that wait (``ingress_table_ack_agents``), because the
+transaction of a reset requester waits for its CompAck when a write-back of
+the requester is kept for it. The error report of ingress takes one entry a
+cycle, a request ahead of a CompAck ahead of a write-back beat, and the others
+wait in their queues.
 
 The table compares the line with every active entry. On a hit the request is
 linked behind the tail of that entry's queue (a next pointer per request
 buffer entry, kept in the table). On a miss it takes a free general entry,
 which the ready guarantees. An entry of any pool can hold a queue. When the
 transaction of a write-back or eviction entry ends and requests wait behind
-it, the queue moves to a free general entry, and the reserved entry frees.
-The request at the head of a queue starts its transaction once the previous
-one of the line has ended. Its liveness (the agent's ready, the sweep mask and
+it, the queue moves to a free general entry, and the reserved entry frees. The
+request at the head of a queue starts its transaction once the previous one of
+the line has ended. Its liveness (the agent's ready, the sweep mask and
 ``gone``) is checked once by the table for the request stage and once for the
-request buffer read, and the starting entry takes the result. When the queue is empty the entry retires. A
-request's buffer entry is freed (``table_ingress_rb_free``) when its
-transaction ends.
+request buffer read, and the starting entry takes the result. When the queue
+is empty the entry retires. A request's buffer entry is freed
+(``table_ingress_rb_free``) when its transaction ends.
 
 CompAcks and write-back headers are compared with the active lines by CAM
 ports of their own. A snoop filter victim is compared too, to find a victim

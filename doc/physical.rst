@@ -89,31 +89,31 @@ matching ``*_gnt`` ports and ``store_alu_rd_gnt``.
 In the home node the line table's request ready passes ingress into the
 request valid (1100 ps in the table, 600 ps in ingress and 600 ps in the
 table), and the request buffer read leaves a flop of the table, reads the
-buffer in ingress and returns to start a transaction (300, 700 and 1300 ps). A request, a CompAck or an agent
-ready at the block's ports passes ingress into the table or a counter of the
-register file in the same cycle, and the memory readies pass the memory
-interface into a counter. Of the 1200 ps that the block's port delay leaves
-inside the block, 450 ps go to ingress or the memory interface and 650 ps to
-the register file. Ingress and the table share them as 500 and 600 ps for the
-request valid, 450 and 650 ps for the CompAck valid, and 400 and 700 ps for
-the request and the CompAck, whose lines the table compares with every entry.
-The agent ready and the agents of the CompAcks and write-backs waiting in
-ingress leave ingress from flops or a decoder of flops and have 300 ps for
-their fan-out. The write buffer's free line count is
-added up from slot flops in the data path and compared in ingress for the
-write-back channel's ready (600 and 500 ps). A fill
-command reaches the write-back ready and the write buffer read ready of the
-data path (800, 700 and 800 ps). An update of the snoop filter blocks the
-lookup of its bank in the same cycle, and the snoop filter answers the
-update's ready from the update offered (400 ps in the table, 1100 ps in the
-snoop filter and 800 ps in the table). The sweep mask passes the table on its
-way to the snoop filter (700, 400 and 1200 ps). Memory and snoop beats take
-turns at the fill buffer, so each ready of the data path depends on the other
-source's valid, and a memory beat that is taken ends a read in the line
-table. That chain crosses four units: 500 ps in the snoop engine, 400 ps in
-the data path, 400 ps in the memory interface and 900 ps in the table, with
-300 ps of wire. The other events of the register file keep the default
-budget on the driving side and 650 ps in the register file.
+buffer in ingress and returns to start a transaction (300, 700 and 1300 ps). A
+request, a CompAck or an agent ready at the block's ports passes ingress into
+the table or a counter of the register file in the same cycle, and the memory
+readies pass the memory interface into a counter. Of the 1200 ps that the
+block's port delay leaves inside the block, 450 ps go to ingress or the memory
+interface and 650 ps to the register file. Ingress and the table share them as
+500 and 600 ps for the request valid, 450 and 650 ps for the CompAck valid,
+and 400 and 700 ps for the request and the CompAck, whose lines the table
+compares with every entry. The agent ready and the agents of the CompAcks and
+write-backs waiting in ingress leave ingress from flops or a decoder of flops
+and have 300 ps for their fan-out. The write buffer's free line count is added
+up from slot flops in the data path and compared in ingress for the write-back
+channel's ready (600 and 500 ps). A fill command reaches the write-back ready
+and the write buffer read ready of the data path (800, 700 and 800 ps). An
+update of the snoop filter blocks the lookup of its bank in the same cycle,
+and the snoop filter answers the update's ready from the update offered (400
+ps in the table, 1100 ps in the snoop filter and 800 ps in the table). The
+sweep mask passes the table on its way to the snoop filter (700, 400 and 1200
+ps). Memory and snoop beats take turns at the fill buffer, so each ready of
+the data path depends on the other source's valid, and a memory beat that is
+taken ends a read in the line table. That chain crosses four units: 500 ps in
+the snoop engine, 400 ps in the data path, 400 ps in the memory interface and
+900 ps in the table, with 300 ps of wire. The other events of the register
+file keep the default budget on the driving side and 650 ps in the register
+file.
 
 These connections were found on the reduced-size netlist of
 ``make synth-home REDUCED=1`` by tracing the worst paths that enter and leave
@@ -121,7 +121,12 @@ a unit in the same cycle and the worst path from each input port of the
 block, and the parts were set from the delays measured there. The request
 event is the tightest: from ``agent_home_req`` it takes 403 ps in ingress and
 624 ps in the counter of the register file before placement, which leaves
-47 ps and 26 ps of its two parts.
+47 ps and 26 ps of its two parts. The parts between ingress and the line table
+were later set from ``fau_home_ingress`` synthesized alone at the shipped size
+and ``fau_home_table`` alone at the reduced size, with the settings of
+``syn/home_config.mk``. In the shipped-size run of ingress the request event
+takes 459 ps from ``agent_home_req``, 9 ps more than its part, and every other
+port of ingress meets its budget.
 
 The external delays are counted from the clock pin of one of the design's
 flops (``-reference_pin``), not from the ideal clock edge. In the block every
