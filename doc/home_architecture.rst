@@ -151,6 +151,8 @@ Module                          Job
 ``fau_home_table_out``          command picks, slot releases, errors and the sweep view
 ``fau_home_table_cam``          one CAM port
 ``fau_home_table_pick``         one command pick
+``fau_home_table_arb``          round-robin arbiter of the picks and of the ends of
+                                transactions, head loads, hand-overs, releases and errors
 ``fau_home_table_txn``          transaction state, record, lookup and decision, snoop and
                                 update commands
 ``fau_home_table_txn_collect``  snoop responses, memory reads, write-backs, fill and CompAck
@@ -167,7 +169,11 @@ the same cycle. The snoop filter derives ``sf_table_update_ready`` and
 ``sf_table_lookup_ready`` from the commands it is offered, so these readies
 arrive late. The arbiter's grant is empty without a request, so a ready only
 gates the grants to the entries, the arbiter's advance and the register's load
-at their last gate, and the arbitration itself never waits for it.
+at their last gate, and the arbitration itself never waits for it. The
+arbiters of the table grant as ``fau_rr_arb`` does, the lowest request above
+the last grant and else the lowest, but find the lowest request with a prefix
+OR of log depth instead of a subtraction, whose borrow chain would run through
+all 64 entries.
 
 Transactions
 ------------

@@ -7,6 +7,7 @@ rtl/fau_rr_arb.sv
 rtl/fau_home_ready_ctrl.sv
 rtl/fau_home_ingress_skid.sv
 rtl/fau_home_ingress.sv
+rtl/fau_home_table_arb.sv
 rtl/fau_home_table_pick.sv
 rtl/fau_home_table_cam.sv
 rtl/fau_home_table_txn_collect.sv

@@ -379,7 +379,7 @@ module fau_home_table
       !req_miss;
   assign gen_alloc = alloc_req || alloc_move;
 
-  fau_rr_arb #(
+  fau_home_table_arb #(
       .N(LTE)
   ) u_move_arb (
       .clk    (clk),
@@ -413,7 +413,7 @@ module fau_home_table
   end
 
   // end of transactions, one per cycle
-  fau_rr_arb #(
+  fau_home_table_arb #(
       .N(LTE)
   ) u_finish_arb (
       .clk    (clk),
@@ -448,7 +448,7 @@ module fau_home_table
     for (int i = 0; i < LTE; i++) move_want[i] = (qstate_q[i] == Q_MOVE);
   end
 
-  fau_rr_arb #(
+  fau_home_table_arb #(
       .N(LTE)
   ) u_head_arb (
       .clk    (clk),

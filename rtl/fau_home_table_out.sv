@@ -304,7 +304,7 @@ module fau_home_table_out
   // slot releases: a refused write-back header goes first
   assign release_entry = !wb_drop;
 
-  fau_rr_arb #(
+  fau_home_table_arb #(
       .N(LTE)
   ) u_release_arb (
       .clk    (clk),
@@ -331,7 +331,7 @@ module fau_home_table_out
   // errors: CompAck, then write-back header, then transactions
   assign err_entry_go = !ack_err && !wb_err;
 
-  fau_rr_arb #(
+  fau_home_table_arb #(
       .N(LTE)
   ) u_err_arb (
       .clk    (clk),

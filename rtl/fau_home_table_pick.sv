@@ -40,7 +40,7 @@ module fau_home_table_pick #(
   assign out_valid = valid_q;
   assign out_data = data_q;
 
-  fau_rr_arb #(
+  fau_home_table_arb #(
       .N(N)
   ) u_arb (
       .clk    (clk),

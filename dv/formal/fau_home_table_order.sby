@@ -7,13 +7,13 @@ smtbmc bitwuzla
 
 [script]
 # the transactions are cut, so their outputs are free within the rules of the environment
-read_slang -DFAU_REDUCED -USYNTHESIS --blackboxed-module fau_home_table_txn fau_home_pkg.sv fau_rr_arb.sv fau_home_table_pick.sv fau_home_table_cam.sv fau_home_table_txn_collect.sv fau_home_table_txn_cmd.sv fau_home_table_txn.sv fau_home_table_stage.sv fau_home_table_out.sv fau_home_table.sv fau_home_table_env.sv fau_home_table_order.sv --top fau_home_table_order
+read_slang -DFAU_REDUCED -USYNTHESIS --blackboxed-module fau_home_table_txn fau_home_pkg.sv fau_home_table_arb.sv fau_home_table_pick.sv fau_home_table_cam.sv fau_home_table_txn_collect.sv fau_home_table_txn_cmd.sv fau_home_table_txn.sv fau_home_table_stage.sv fau_home_table_out.sv fau_home_table.sv fau_home_table_env.sv fau_home_table_order.sv --top fau_home_table_order
 cutpoint -blackbox
 prep -top fau_home_table_order
 
 [files]
 ../../rtl/fau_home_pkg.sv
-../../rtl/fau_rr_arb.sv
+../../rtl/fau_home_table_arb.sv
 ../../rtl/fau_home_table_pick.sv
 ../../rtl/fau_home_table_cam.sv
 ../../rtl/fau_home_table_txn_collect.sv

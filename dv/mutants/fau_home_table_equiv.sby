@@ -6,7 +6,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -USYNTHESIS fau_home_pkg.sv fau_rr_arb.sv fau_home_table_pick.sv fau_home_table_cam.sv fau_home_table_stage.sv fau_home_table_out.sv fau_home_table_txn_collect.sv fau_home_table_txn_cmd.sv fau_home_table_txn.sv fau_home_table.sv fau_home_table_mutant.sv --top fau_home_table --top fau_home_table_mutant
+read_slang -USYNTHESIS fau_home_pkg.sv fau_home_table_arb.sv fau_home_table_pick.sv fau_home_table_cam.sv fau_home_table_stage.sv fau_home_table_out.sv fau_home_table_txn_collect.sv fau_home_table_txn_cmd.sv fau_home_table_txn.sv fau_home_table.sv fau_home_table_mutant.sv --top fau_home_table --top fau_home_table_mutant
 proc
 flatten fau_home_table fau_home_table_mutant
 opt_clean
@@ -26,7 +26,7 @@ prep -top fau_home_table_equiv
 
 [files]
 fau_home_pkg.sv
-fau_rr_arb.sv
+fau_home_table_arb.sv
 fau_home_table_pick.sv
 fau_home_table_cam.sv
 fau_home_table_stage.sv
