@@ -101,31 +101,44 @@ A request with a reserved opcode, or from an agent whose ready was low when it
 was taken, is logged and dropped. A request that leaves is written to its
 buffer entry and passed to the table in the same cycle. If its agent's ready
 falls while it waits in the queue, it is passed on with ``gone`` set, as a
-request in the buffer would be.
+request in the buffer would be. The ``gone`` passed to the table covers the
+falls before the cycle the request leaves, because the ready at the port
+would reach the table's search too late. A fall in that cycle is written to
+the buffer entry at once, and the table's request stage sees it in
+``ingress_agent_ready`` in the next cycle and records it while the request
+waits in the stage.
 
 A CompAck goes to the table in the cycle it is taken unless an older one
 waits. A CompAck whose agent's ready falls while it waits still goes to the
 table, marked with ``ingress_table_ack_gone`` so that it is not logged when no
-transaction takes it. Ingress reports the agents of the CompAcks that wait
-(``ingress_table_ack_agents``), because the transaction of a reset requester
-waits for its CompAck when a write-back of the requester is kept for it.
-The error report of ingress takes one entry a cycle, a request ahead of a
-CompAck ahead of a write-back beat, and the others wait in their queues.
+transaction takes it. As for requests, the mark leaves out a fall in the cycle
+the CompAck is passed on, and the table's CompAck stage does not log a CompAck
+whose agent is not ready in ``ingress_agent_ready``. Ingress reports the
+agents of the CompAcks that wait (``ingress_table_ack_agents``), because the
+transaction of a reset requester waits for its CompAck when a write-back of
+the requester is kept for it. The error report of ingress takes one entry a
+cycle, a request ahead of a CompAck ahead of a write-back beat, and the others
+wait in their queues.
 
 The table compares the line with every active entry. On a hit the request is
 linked behind the tail of that entry's queue (a next pointer per request
 buffer entry, kept in the table). On a miss it takes a free general entry,
 which the ready guarantees. An entry of any pool can hold a queue. When the
 transaction of a write-back or eviction entry ends and requests wait behind
-it, the queue moves to a free general entry, and the reserved entry frees.
-The request at the head of a queue starts its transaction once the previous
-one of the line has ended. When the queue is empty the entry retires. A
-request's buffer entry is freed (``table_ingress_rb_free``) when its
-transaction ends.
+it, the queue moves to a free general entry, and the reserved entry frees. The
+request at the head of a queue starts its transaction once the previous one of
+the line has ended. Its liveness (the agent's ready, the sweep mask and
+``gone``) is checked once by the table for the request stage and once for the
+request buffer read, and the starting entry takes the result. When the queue
+is empty the entry retires. A request's buffer entry is freed
+(``table_ingress_rb_free``) when its transaction ends.
 
 CompAcks and write-back headers are compared with the active lines by CAM
 ports of their own. A snoop filter victim is compared too, to find a victim
-whose line became active after the victim was chosen.
+whose line became active after the victim was chosen. Each port registers the
+compare and patches it with the entry allocated in the previous cycle. Besides
+the match vector it gives whether any entry matched, without decoding the
+allocated entry's index, for the allocation decision and the request ready.
 
 The line table is split into these modules.
 
@@ -139,6 +152,8 @@ Module                          Job
 ``fau_home_table_out``          command picks, slot releases, errors and the sweep view
 ``fau_home_table_cam``          one CAM port
 ``fau_home_table_pick``         one command pick
+``fau_home_table_arb``          round-robin arbiter of the picks and of the ends of
+                                transactions, head loads, hand-overs, releases and errors
 ``fau_home_table_txn``          transaction state, record, lookup and decision, snoop and
                                 update commands
 ``fau_home_table_txn_collect``  snoop responses, memory reads, write-backs, fill and CompAck
@@ -146,6 +161,20 @@ Module                          Job
 ``fau_home_table_txn_cmd``      memory read, fill, copy, write, release and error commands and
                                 the drain
 ==============================  ==============================================================
+
+Each command channel of the table (lookup, update, snoop job, memory read and
+write, fill, copy and victim) has a pick that chooses among the entries that
+want it by round robin and registers the winner, so the channel's valid and
+command come from flops. A pick loads when its register is empty or taken in
+the same cycle. The snoop filter derives ``sf_table_update_ready`` and
+``sf_table_lookup_ready`` from the commands it is offered, so these readies
+arrive late. The arbiter's grant is empty without a request, so a ready only
+gates the grants to the entries, the arbiter's advance and the register's load
+at their last gate, and the arbitration itself never waits for it. The
+arbiters of the table grant as ``fau_rr_arb`` does, the lowest request above
+the last grant and else the lowest, but find the lowest request with a prefix
+OR of log depth instead of a subtraction, whose borrow chain would run through
+all 64 entries.
 
 Transactions
 ------------

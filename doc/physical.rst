@@ -66,12 +66,18 @@ flop.
 =============================  =================  =================
 Ports                          input delay (max)  output delay (max)
 =============================  =================  =================
-``table_ingress_req_ready``    1100 ps            1500 ps
-``ingress_table_req_valid``    1700 ps            900 ps
-``table_ingress_rb_rd_entry``  900 ps             1700 ps
-``ingress_table_rb_rd``        1700 ps            900 ps
-``ingress_table_ack_valid``    1800 ps            800 ps
+``table_ingress_req_ready``    1200 ps            1400 ps
+``ingress_table_req_valid``    1900 ps            700 ps
+``ingress_table_req``          1800 ps            800 ps
+``table_ingress_rb_rd_entry``  400 ps             2200 ps
+``ingress_table_rb_rd``        1200 ps            1400 ps
+``ingress_table_ack_valid``    1850 ps            750 ps
 ``ingress_table_ack``          1800 ps            800 ps
+``ingress_table_ack_gone``     1800 ps            800 ps
+``ingress_agent_ready``        400 ps             2100 ps
+``ingress_table_ack_agents``   400 ps             2100 ps
+``ingress_table_wb_agents``    400 ps             2100 ps
+``data_ingress_wbuf_free``     700 ps             1900 ps
 ``ingress_regs_req_event``     \-                 300 ps
 ``mem_regs_read_event``        \-                 300 ps
 ``mem_regs_write_event``       \-                 300 ps
@@ -110,37 +116,47 @@ banks and the requesters, and ``alu_store_rd_valid``, ``alu_store_rd_addr``,
 matching ``*_gnt`` ports and ``store_alu_rd_gnt``.
 
 In the home node the line table's request ready passes ingress into the
-request valid (1000 ps in the table, 500 ps in ingress and 800 ps in the
-table), and the request buffer read leaves the table, reads the buffer in
-ingress and returns (800, 700 and 800 ps). A CompAck or an agent ready at the
-block's ports passes ingress into the table in the same cycle. Of the 1200 ps
-that the block's port delay leaves inside the block, 400 ps go to ingress and
-600 ps to the table. A request at the block's ports passes ingress into the
-request event in the same cycle, and the memory readies pass the memory
-interface into the memory events. The register file takes each event into a
-flop at its input and counts it from there, so the 1200 ps are split into
-900 ps in ingress or the memory interface, 100 ps of wire and 200 ps from the
-register file's input to that flop. A fill
-command reaches the write-back ready and the write buffer read ready of the
-data path (800, 700 and 800 ps). An update of the snoop filter blocks the
-lookup of its bank in the same cycle (400 ps in the table, 1100 ps in the
-snoop filter and 800 ps in the table). The snoop filter's update ready leaves
-a flop, so the snoop filter is given 600 ps for it and the table's update pick
-1800 ps. The sweep mask passes the table on its way to the snoop filter (700,
-400 and 1200 ps). Memory and snoop beats take turns at the fill buffer, so
-each ready of the data path depends on the other source's valid, and a
-memory beat that is taken ends a read in the line table. That chain crosses
-four units: 500 ps in the snoop engine, 400 ps in the data path, 400 ps in
-the memory interface and 900 ps in the table, with 300 ps of wire. The events
-of the line table and the snoop engine come from flops, keep the default
-budget on the driving side and have the same 200 ps in the register file.
+request valid (1100 ps in the table, 600 ps in ingress and 600 ps in the
+table), and the request buffer read leaves a flop of the table, reads the
+buffer in ingress and returns to start a transaction (300, 700 and 1300 ps). A
+request or a CompAck at the block's ports passes ingress into the table in the
+same cycle. Of the 1200 ps that the block's port delay leaves inside the
+block, ingress and the table take 500 and 600 ps for the request valid, 450
+and 650 ps for the CompAck valid, and 400 and 700 ps for the request and the
+CompAck, whose lines the table compares with every entry. The agent ready and
+the agents of the CompAcks and write-backs waiting in ingress leave ingress
+from flops or a decoder of flops and have 300 ps for their fan-out. The write
+buffer's free line count is added up from slot flops in the data path and
+compared in ingress for the write-back channel's ready (600 and 500 ps). A
+request at the block's ports also passes ingress into the request event in the
+same cycle, and the memory readies pass the memory interface into the memory
+events. The register file takes each event into a flop at its input and counts
+it from there, so the 1200 ps are split into 900 ps in ingress or the memory
+interface, 100 ps of wire and 200 ps from the register file's input to that
+flop. The events of the line table and the snoop engine come from flops, keep
+the default budget on the driving side and have the same 200 ps in the
+register file. A fill command reaches the write-back ready and the write
+buffer read ready of the data path (800, 700 and 800 ps). An update of the
+snoop filter blocks the lookup of its bank in the same cycle (400 ps in the
+table, 1100 ps in the snoop filter and 800 ps in the table). The snoop
+filter's update ready leaves a flop, so the snoop filter is given 600 ps for
+it and the table's update pick 1800 ps. The sweep mask passes the table on its
+way to the snoop filter (700, 400 and 1200 ps). Memory and snoop beats take
+turns at the fill buffer, so each ready of the data path depends on the other
+source's valid, and a memory beat that is taken ends a read in the line table.
+That chain crosses four units: 500 ps in the snoop engine, 400 ps in the data
+path, 400 ps in the memory interface and 900 ps in the table, with 300 ps of
+wire.
 
 These connections were found on the reduced-size netlist of
 ``make synth-home REDUCED=1`` by tracing the worst paths that enter and leave
 a unit in the same cycle and the worst path from each input port of the
-block, and the parts were set from the delays measured there. From
-``agent_home_req`` the request event takes 403 ps in ingress before
-placement, which leaves 497 ps of its part.
+block, and the parts were set from the delays measured there. The parts
+between ingress and the line table were later set from ``fau_home_ingress``
+synthesized alone at the shipped size and ``fau_home_table`` alone at the
+reduced size, with the settings of ``syn/home_config.mk``. In the shipped-size
+run of ingress the request event takes 459 ps from ``agent_home_req``, well
+within its 900 ps part.
 
 The external delays are counted from the clock pin of one of the design's
 flops (``-reference_pin``), not from the ideal clock edge. In the block every

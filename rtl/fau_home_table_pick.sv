@@ -16,6 +16,7 @@ module fau_home_table_pick #(
 );
 
   logic         open;
+  logic         want_any;
   logic         arb_load;
   logic         load;
   logic [N-1:0] arb_gnt;
@@ -27,20 +28,25 @@ module fau_home_table_pick #(
   // a direct request is loaded only when no requester waits, so it keeps its late valid off the
   // arbiter and cannot starve anyone
   assign open = !valid_q || out_ready;
-  assign arb_load = (want != '0) && open;
-  assign direct_gnt = direct_valid && (want == '0) && open;
+  assign want_any = (want != '0);
+  assign arb_load = want_any && open;
+  assign direct_gnt = direct_valid && !want_any && open;
   assign load = arb_load || direct_gnt;
-  assign gnt = arb_load ? arb_gnt : '0;
+
+  // The arbiter grants nothing without a request, so its grant and advance are gated by the
+  // ready alone. A ready that the consumer derives from the offered command then only passes
+  // the last gate before the entries.
+  assign gnt = open ? arb_gnt : '0;
   assign out_valid = valid_q;
   assign out_data = data_q;
 
-  fau_rr_arb #(
+  fau_home_table_arb #(
       .N(N)
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (want),
-      .advance(arb_load),
+      .advance(open),
       .gnt    (arb_gnt)
   );
 
