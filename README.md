@@ -400,8 +400,8 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | uniform random requests over 8,192 lines from 64 agents, 40-cycle memory, grants per cycle | at least 0.45 | 0.477 | `make test` (perf_random_grants) |
 | first fill beat of a request for an unheld line, idle home, cycles after acceptance | at most 52 (memory 40 plus 12) | 52, and 52 with the FAU as requester | `make test` (perf_first_fill, plug_idle_fill_latency) |
 | 64 agents asking for ownership of one line | served in arrival order | in arrival order, 38.9 cycles per grant | `make test` (one_line_64_agents) |
-| FAU random lines through the home, ops per cycle | at least 0.45 | 0.453, 0.450 and 0.454 on seeds 1, 4 and 5 | `make coverage` (plug_perf_random_lines) |
-| home node tests | all pass | 117 passed, 0 failed (13 snoop filter unit, 91 top-level, 13 with the FAU plugged in), no known-issue case | `make coverage`, which runs the lists of `make test` |
+| FAU random lines through the home, ops per cycle | at least 0.45 | 0.453, 0.450 and 0.454 on seeds 1, 4 and 5, and 0.447 to 0.454 on seeds 1 to 16 with five seeds below the target (missed, see Known issues) | `make coverage` (plug_perf_random_lines), seeds 1 to 16 on the plugged testbench of `make test` |
+| home node tests | all pass | 117 passed, 0 failed (13 snoop filter unit, 91 top-level, 13 with the FAU plugged in), no known-issue case in that run. Five seeds of `plug_perf_random_lines` were listed as known issues after it | `make coverage`, which runs the lists of `make test` |
 | RTL line coverage | at least 90% | 98.9% (363 of 367), the FAU-plugged testbench included | `make coverage` |
 | RTL branch coverage | at least 90% | 98.8% (737 of 746) | `make coverage` |
 | cover points of the test plan | every point reached or excluded with a reason | 63 of 63 reached | `make coverage` |
@@ -486,9 +486,12 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   lookup waiting in the filter's input register since this release, a path
   back into the line table's update pick that has not been synthesized
   either.
-- The FAU's random lines through the home meet their target with little
-  margin: 0.453, 0.450 and 0.454 ops per cycle on the three listed seeds of
-  `plug_perf_random_lines`, against at least 0.45. The cycle split
+- The FAU's random lines through the home miss their target of 0.45 ops per
+  cycle on seeds 2, 3, 7, 8 and 9 of `plug_perf_random_lines` (0.449, 0.449,
+  0.447, 0.449 and 0.449), which are listed in
+  `dv/tests/cases/home_fau_known.list`. The other eleven of seeds 1 to 16
+  give 0.450 to 0.454, the three seeds of `home_fau.list` 0.453, 0.450 and
+  0.454. The cycle split
   (`doc/home_architecture.rst`, Miss latency under load) shows the next
   limits. The fill channel is valid in 99% of the cycles and 15% of its beats
   are refused by the FAU's full fill queue, the snoop filter's update port is
