@@ -406,8 +406,8 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | uniform random requests over 8,192 lines from 64 agents, 40-cycle memory, grants per cycle | at least 0.45 | 0.477 | `make test` (perf_random_grants) |
 | first fill beat of a request for an unheld line, idle home, cycles after acceptance | at most 52 (memory 40 plus 12) | 52, and 52 with the FAU as requester | `make test` (perf_first_fill, plug_idle_fill_latency) |
 | 64 agents asking for ownership of one line | served in arrival order | in arrival order, 38.9 cycles per grant | `make test` (one_line_64_agents) |
-| FAU random lines through the home, ops per cycle | at least 0.45 | 0.453, 0.450 and 0.454 on seeds 1, 4 and 5 | `make coverage` (plug_perf_random_lines) |
-| home node tests | all pass | 117 passed, 0 failed (13 snoop filter unit, 91 top-level, 13 with the FAU plugged in), no known-issue case | `make coverage`, which runs the lists of `make test` |
+| FAU random lines through the home, ops per cycle | at least 0.45 | 0.453, 0.450 and 0.454 on seeds 1, 4 and 5, and 0.447 to 0.454 on seeds 1 to 16 with five seeds below the target (missed, see Known issues) | `make coverage` (plug_perf_random_lines), seeds 1 to 16 on the plugged testbench of `make test` |
+| home node tests | all pass | 117 passed, 0 failed (13 snoop filter unit, 91 top-level, 13 with the FAU plugged in), no known-issue case in that run. Five seeds of `plug_perf_random_lines` were listed as known issues after it | `make coverage`, which runs the lists of `make test` |
 | RTL line coverage | at least 90% | 98.9% (363 of 367), the FAU-plugged testbench included | `make coverage` |
 | RTL branch coverage | at least 90% | 98.8% (737 of 746) | `make coverage` |
 | cover points of the test plan | every point reached or excluded with a reason | 63 of 63 reached | `make coverage` |
