@@ -124,8 +124,8 @@ input_delay 2300 [ports input {unit_regs_events*}]
 # CompAck valid, and 400 and 700 ps for the request and CompAck themselves.
 output_delay 750 [ports output {ingress_table_ack_valid}]
 input_delay 1850 [ports input {ingress_table_ack_valid}]
-output_delay 800 [ports output {ingress_table_req[*] ingress_table_ack[*] ingress_table_ack_gone}]
-input_delay 1800 [ports input {ingress_table_req[*] ingress_table_ack[*] ingress_table_ack_gone}]
+output_delay 800 [ports output {ingress_table_req ingress_table_ack ingress_table_ack_gone}]
+input_delay 1800 [ports input {ingress_table_req ingress_table_ack ingress_table_ack_gone}]
 # Agent state leaves ingress from flops or a decoder of flops, which leaves 300 ps for the
 # fan-out to the units.
 output_delay 2100 [ports output {ingress_agent_ready* ingress_table_ack_agents* ingress_table_wb_agents*}]
