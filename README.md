@@ -188,10 +188,10 @@ it completed, from the flow's reports.
 | `fau_store_banks` | 3 | detailed routing, first pass at 30% (850 violations open) | after clock tree synthesis no setup violation and 3,421 hold buffers; after global routing worst setup slack +15.2 ps over both corners, no hold violation, 231 more hold buffers, 32% utilization | not finished |
 | `fau_store_partial` | 2 | global routing | after clock tree synthesis, with the bank request and grant ports still at the default budget: worst setup slack -778.7 ps (`merge_ok`, 1,049 endpoints), no hold violation and no hold buffer, insertion delay 205 to 239 ps at WC | not finished |
 | `fau_store_out` | 0 | not started | | not run |
-| `fau_agent` | 1 | global routing, stopped to leave the machine to the ingress run | after clock tree synthesis worst setup slack -362.2 ps (`agent_store_fill_valid`, 309 endpoints), 1 hold buffer against 5,049 under the earlier port delays | not clean |
+| `fau_agent` | 2 | finished | 11,783 cells, 2 macros, core 4,932 um2, 43.5% utilization; WC setup +434.5, WC hold +17.2, BC setup +674.0, BC hold +0.5 ps, TNS 0; 0 DRC violations, 0 unrouted nets. The first attempt, on the RTL before the agent's two-entry slices, failed setup by 362.2 ps after clock tree synthesis on `agent_store_fill_valid` and was stopped in global routing | yes |
 | `fau_ingress` | 1 | finished | 14,055 cells, 9 macros, core 8,940 um2, 43.2% utilization; WC setup +436.1, WC hold +73.1, BC setup +725.3, BC hold +1.6 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
 | `fau_regs` | 1 | finished | 20,711 cells, no macro, core 5,888 um2, 44.5% utilization; WC setup +362.9, WC hold +46.0, BC setup +658.7, BC hold +12.7 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
-| `fau_sync` | 1 | detailed routing, not finished when this release was made | | not finished |
+| `fau_sync` | 2 | the first attempt, under the port budgets before this release's splits, was stopped in detailed routing; the second, under the splits, had not finished when this release was made | | not finished |
 | `fau_egress` | 2 | detailed routing: the router of the second attempt was stopped by the machine running out of memory at 10% of its first pass, and its restart from the stored global routing had not finished when this release was made | after global routing 18,335 cells, 42.1% utilization of a 6,190 um2 core, worst setup slack +431.0 ps and worst hold slack +20.0 ps, no setup or hold violation, no hold buffer | not finished |
 
 The nine runs below were laid out before the current constraints, with 500 ps
@@ -266,11 +266,12 @@ requirements.
   slack in `make synth` and needs a split of its own, and the module runs
   that hold their ports will fail setup on them until then.
 - `make pnr` is not clean on every module. Of its twelve runs, only
-  `fau_ingress` and `fau_regs` have been laid out to the end under the
-  current constraints, and both are clean. The runs of the store, the agent,
-  the scheduler and the ALU were made before the RTL changes of this release
-  for the connections between units, and none of them was repeated on the
-  changed RTL. These runs were made:
+  `fau_ingress`, `fau_regs` and `fau_agent` have been laid out to the end
+  under the current constraints, and all three are clean. The runs of the
+  store, the scheduler and the ALU were made before the RTL changes of the
+  last release for the connections between units, and none of them was
+  repeated on the changed RTL or under this release's port splits. These
+  runs were made:
   - `fau_store_banks`: the first attempt stopped in floorplanning, because
     the power grid left an M2 channel above a macro unconnected with 2 um
     halos (PDN-0179). The second was stopped in clock tree synthesis when the
@@ -290,18 +291,15 @@ requirements.
   - `fau_store_out` was not run. It must run alone and needs more than an
     hour, and no such window was left.
   - Of the nine runs clean under the earlier port delays, `fau_ingress`,
-    `fau_regs` and `fau_agent` were run again (see Layout runs), and
-    `fau_sync` was started in the last release and had not finished, and
-    was not run again on this one.
+    `fau_regs` and `fau_agent` were run again (see Layout runs). `fau_sync`
+    was started in the last release and had not finished. It was started
+    again under this release's port splits and had not finished when this
+    release was made.
     `fau_egress` missed after two attempts: the first had not finished when
     the last release was made, and in the second the detailed router was
     killed when the machine ran out of memory. Its best figures are those
     after global routing, with no setup or hold violation (worst setup slack
-    +431.0 ps, worst hold slack +20.0 ps). After clock tree synthesis the agent's run failed setup
-    by 362.2 ps on `agent_store_fill_valid`, an end of the agent-to-fill
-    connection, which the agent's slices of this release now fit. The runs
-    of the scheduler, the ALU and the store were not repeated under the port
-    splits of this release.
+    +431.0 ps, worst hold slack +20.0 ps).
 - The store unit testbench drops `sync_store_loss_ready` at random, which
   the synchronization unit does only in reset, and a snoop read of a watched
   line waits for it. At the reduced size seed 253 of the store unit test
@@ -415,21 +413,31 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | message model `fau_home_node` | no violation | 443,682 states, no error | `make model` |
 | pipeline model `fau_home_pipe` | no violation | 541,176 states, no error | `make model` |
 | planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent (M08, M12, M14, M20, M31, M33), none waived. M33 from its proof run alone after the CI run of this release, the others from `make mutants` in that run | `make mutants` |
-| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -695.8 ps (626,256 cells, 72 macros), measured on the RTL before this release's line table split, reset fixes, snoop filter and register file changes (missed, see Known issues) | `make synth-home` |
+| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -458.8 ps (637,318 cells, 72 macros), measured on the RTL before this release's timing changes to ingress, the line table, the snoop filter and the register file (missed, see Known issues) | `make synth-home` |
 
 Cells per unit before placement, from the same run of `make synth-home` at
 the shipped size. Macros count as cells.
 
 | unit | cells | flops | macros | area (um2) |
 |------|------:|------:|-------:|-----------:|
-| `fau_home_ingress` | 36,095 | 3,839 | 0 | 4,298.9 |
-| `fau_home_table` | 358,962 | 23,606 | 0 | 40,561.7 |
-| `fau_home_sf` | 69,875 | 11,354 | 64 | 31,714.1 |
-| `fau_home_snoop` | 100,451 | 12,350 | 0 | 13,025.8 |
-| `fau_home_data` | 13,081 | 2,481 | 8 | 3,917.6 |
-| `fau_home_mem` | 41,703 | 8,489 | 0 | 6,257.1 |
-| `fau_home_regs` | 6,051 | 693 | 0 | 766.7 |
-| `fau_home_top` | 626,256 | | 72 | |
+| `fau_home_ingress` | 36,280 | 3,845 | 0 | 4,321.8 |
+| `fau_home_table` | 369,827 | 23,607 | 0 | 41,574.9 |
+| `fau_home_sf` | 69,913 | 11,406 | 64 | 31,722.4 |
+| `fau_home_snoop` | 99,045 | 12,350 | 0 | 12,908.6 |
+| `fau_home_data` | 13,335 | 2,481 | 8 | 3,921.2 |
+| `fau_home_mem` | 42,995 | 8,489 | 0 | 6,424.2 |
+| `fau_home_regs` | 5,885 | 693 | 0 | 733.4 |
+| `fau_home_top` | 637,318 | 62,882 | 72 | 101,613.1 |
+
+The timing changes of this release were measured on their units alone, with
+the flow settings of `syn/home_config.mk` and the port budgets of
+`syn/constraint.sdc`, and not in a whole `make synth-home`. At the shipped
+size the snoop filter went from -190.4 ps to +209.9 ps of worst setup slack,
+ingress from -549.3 ps to -8.9 ps, on the request event at the budget it had
+before the register file's event flop, and the register file from -16.4 ps to
++142.7 ps. The line table alone at the reduced size went from -27.3 ps to
++84.8 ps. These runs are made by the flow's own make with `DESIGN_NAME` set to
+the unit and have no make target of the project.
 
 ### Layout runs
 
@@ -477,22 +485,23 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
 ### Known issues
 
 - The home node does not meet 400 MHz before placement. The last whole
-  `make synth-home` gave -695.8 ps of worst setup slack (626,256 cells, 72
-  macros) on the RTL before this release's line table split, reset fixes,
-  snoop filter and register file changes. Two connections between units
-  fail in it: the line table's update into the snoop filter (-695.8 ps, from
-  the update pick's valid through the bank busy mask and the waiting list's
-  issue arbiter into its links) and ingress into the line table (-603.8 ps,
-  not yet traced to its start). The snoop filter now registers the lookup
-  that its waiting list picks before issuing it, which takes the arbiter and
-  line select off the first path, and the register file's `pslverr` comes
-  from its flop alone. Neither change has been synthesized. The part of the
-  first path from the update through the compare stage's hazard check into
-  the waiting list's links is not changed and can still miss. The snoop
-  filter's update ready also depends on the update's own bank and on the
-  lookup waiting in the filter's input register since this release, a path
-  back into the line table's update pick that has not been synthesized
-  either.
+  `make synth-home` gave -458.8 ps of worst setup slack (637,318 cells, 72
+  macros) on the RTL before this release's timing changes, against -695.8 ps
+  in the release before. Its worst path runs from the line table's
+  write-back header stage (`wb1_q`), with a fan-out of 201 to the line compare
+  of every transaction, through the OR over the 64 entries of their join,
+  keep and hold answers, and back with a fan-out of 288 into the command
+  flops of every transaction. The same stage, through ingress, limits the
+  request CAM (-74.4 ps) and the request counter (-94.2 ps, now behind the
+  register file's event flop). Ingress into the line table failed by
+  -406.7 ps in that run, through the agent ready and an entry's update want
+  into the 64-entry round-robin arbiters of the line table. This release
+  takes the agent's fall to the line table from flops, gives the line table
+  arbiters of logarithmic depth, takes the snoop filter's update ready from
+  flops and registers the counter events, and its units were measured alone
+  (Results). The write-back header path is not changed. It needs the
+  transactions' line compare registered a stage earlier or the take split
+  from the answers, and a whole `make synth-home` after that.
 - The FAU's random lines through the home miss their target on some seeds.
   The three listed seeds of `plug_perf_random_lines` (1, 4 and 5) give 0.453,
   0.450 and 0.454 ops per cycle against at least 0.45, but seeds 1 to 16 on
@@ -531,13 +540,15 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   over the size of a run. It can be laid out in submodule runs once its own
   logic is a module, its inner connections have budgets and its outbound
   part gets a core that holds 8,682 port bits (`doc/physical.rst`).
-- The request event of ingress is fed in the same cycle from the request
-  channel's ports and counted in the register file. Before placement the
-  path from `agent_home_req` to the request counter has +139.2 ps of slack
-  in the whole reduced-size block (`make synth-home REDUCED=1`), and its
-  budget leaves 47 ps in ingress and 26 ps in the register file, so the runs
-  of ingress and the register file are expected to fail setup on it. A
-  register on the event would remove the path.
+- The snoop filter holds an update that writes the bank of the lookup in its
+  input register for one cycle, and the sweep now takes its bank ahead of a
+  lookup that skips the input register. The pipeline model `fau_home_pipe`
+  has neither (its banks go to the update write first, then the parked
+  lookup, the input register and the sweep), and no directed test drives the
+  held update. It is run by every test with traffic on one bank, most of all
+  `plug_perf_random_lines`, where the update port is refused in about 15% of
+  the cycles after a hold, with the snoop filter's checker bound, and the
+  three snoop filter proofs pass with it.
 - Both home protocol models are small (three agents and two lines, one set
   of two ways), and leave out beats, memory order, the write buffer, the home
   reset and the order among several waiters of one set
