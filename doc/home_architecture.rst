@@ -460,8 +460,10 @@ from response 2,000 to the last of the 12,000 responses of
 ``plug_perf_random_lines`` and prints the split below (``make test``,
 ``plug_perf_random_lines``, seed 1, 40-cycle memory). The first column was
 measured with 44 general, 12 write-back and 8 eviction entries and updates
-always ahead of lookups, the second on the current design. The figures are
-averages in cycles.
+always ahead of lookups, the second on the design before the snoop filter
+held an update for one cycle instead of refusing it. The hold leaves every
+figure of seed 1 within a few tenths (lookup refused 3.6%, update refused
+14.5%, 0.453 operations per cycle). The figures are averages in cycles.
 
 =======================================================  ==========  ==========
 Step                                                     before      current
@@ -509,7 +511,7 @@ path and the write-back channel refused the FAU's victims. A refused
 write-back is nearly always held by the limit of two write-backs on their way
 to the line table. Now an update gives way once to the lookup of its bank,
 and four eviction entries went to the general pool, which lifts the FAU to
-0.453 on seed 1 (0.447 to 0.454 on seeds 1 to 16).
+0.453 on seed 1 (0.447 to 0.455 on seeds 1 to 16 with the update hold).
 
 The limit is now the snoop filter's update port. Every miss of the FAU needs
 two updates, one for its ReadOwn and one for its victim's write-back. On

@@ -404,8 +404,8 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | uniform random requests over 8,192 lines from 64 agents, 40-cycle memory, grants per cycle | at least 0.45 | 0.477 | `make test` (perf_random_grants) |
 | first fill beat of a request for an unheld line, idle home, cycles after acceptance | at most 52 (memory 40 plus 12) | 52, and 52 with the FAU as requester | `make test` (perf_first_fill, plug_idle_fill_latency) |
 | 64 agents asking for ownership of one line | served in arrival order | in arrival order, 38.9 cycles per grant | `make test` (one_line_64_agents) |
-| FAU random lines through the home, ops per cycle | at least 0.45 | 0.453, 0.450 and 0.454 on seeds 1, 4 and 5, and 0.447 to 0.454 on seeds 1 to 16 with five seeds below the target (missed, see Known issues) | `make coverage` (plug_perf_random_lines), seeds 1 to 16 on the plugged testbench of `make test` |
-| home node tests | all pass | 117 passed, 0 failed (13 snoop filter unit, 91 top-level, 13 with the FAU plugged in), no known-issue case in that run. Five seeds of `plug_perf_random_lines` were listed as known issues after it | `make coverage`, which runs the lists of `make test` |
+| FAU random lines through the home, ops per cycle | at least 0.45 | 0.453, 0.453 and 0.451 on seeds 1, 4 and 5, and 0.447 to 0.455 on seeds 1 to 16 with four seeds below the target (missed, see Known issues) | `make coverage` (plug_perf_random_lines), seeds 1 to 16 on the plugged testbench of `make test` |
+| home node tests | all pass | 117 passed, 0 failed (13 snoop filter unit, 91 top-level, 13 with the FAU plugged in), and four seeds of `plug_perf_random_lines` failing as known issues | `make test-home` |
 | RTL line coverage | at least 90% | 98.9% (363 of 367), the FAU-plugged testbench included | `make coverage` |
 | RTL branch coverage | at least 90% | 98.8% (737 of 746) | `make coverage` |
 | cover points of the test plan | every point reached or excluded with a reason | 63 of 63 reached | `make coverage` |
@@ -504,15 +504,18 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   from the answers, and a whole `make synth-home` after that.
 - The FAU's random lines through the home miss their target on some seeds.
   The three listed seeds of `plug_perf_random_lines` (1, 4 and 5) give 0.453,
-  0.450 and 0.454 ops per cycle against at least 0.45, but seeds 1 to 16 on
-  the same testbench give 0.447 to 0.454, and seeds 2, 3, 7, 8 and 9 are
-  below 0.45 (0.447 to 0.449). The limit is the snoop filter's update port, which every
-  miss of the FAU uses twice (`doc/home_architecture.rst`, Miss latency under
-  load). It is valid in 99% of the cycles and gives way to a lookup in 15% of
-  them. The fill beats that the FAU refuses in 15% of the cycles are
-  back-pressure from that port through the write-back channel and the read-out
-  of the FAU's victims, and the general pool is full in a quarter of the
-  cycles.
+  0.453 and 0.451 ops per cycle against at least 0.45, but seeds 1 to 16 on
+  the same testbench give 0.447 to 0.455 with a mean of 0.4515, and seeds 2,
+  3, 13 and 14 are below 0.45 (0.447, 0.448, 0.448 and 0.4496). They are in
+  `dv/tests/cases/home_fau_known.list`. The limit is the snoop filter's update
+  port, which every miss of the FAU uses twice (`doc/home_architecture.rst`,
+  Miss latency under load, measured before the snoop filter's update hold of
+  this release). It is valid in 99% of the cycles and gives way to a lookup
+  in 15% of them. The fill beats that the FAU refuses in 15% of the cycles
+  are back-pressure from that port through the write-back channel and the
+  read-out of the FAU's victims. Deeper fill and write-back slices in the
+  FAU's agent were tried and moved the mean by about 0.001, within the spread
+  of the seeds.
 - M33 of `dv/mutants/home_mutants.tsv`, a waiter flag that the snoop filter's
   waiting list leaves set in a served slot, is caught by no test and is
   proved equivalent under an assumption on the waiting list's inputs: a
