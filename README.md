@@ -88,18 +88,15 @@ make lint elab coverage mutants formal reduced
 `.ci/run` must finish within two hours on a machine with two cores, so its
 CPU time (user plus system) must stay under about 180 core-minutes. A run of
 `.ci/run` in a clean clone with an empty `HOME` on 2026-12-21, under
-`/usr/bin/time` on an eight-core machine, took 164.3 core-minutes of CPU time
-(9,352.6 s user, 502.7 s system) and 55 minutes 55 seconds of wall time:
-`coverage` 18 minutes, `mutants` 30, `formal` 2, `reduced` 4, and `lint` with
-`elab` 2. That run failed on one cover point that a known-issue mark still
-excluded although a test now reached it. The mark was removed and the
-coverage check passed on the same builds. The proof of planted fault M33
-(about 1.3 core-minutes) and a move of the line table's entry index function
-into the home package came after the run. On that change lint, elaboration,
-the home node's top-level and plugged lists, the line table's proofs and the
-equivalence proofs of M08, M12, M14 and M33 were run again and passed. The equivalence proofs
-of `make mutants` run one at a time, M08's alone for 9 minutes, so two cores
-are estimated to need about 95 minutes, which has not been measured.
+`/usr/bin/time` on an eight-core machine that was also running two layout
+runs, took 173.5 core-minutes of CPU time (9,907.5 s user, 502.7 s system)
+and 66 minutes 25 seconds of wall time: `coverage` 22 minutes, `mutants` 36,
+`formal` 3, `reduced` 4, and `lint` with `elab` about 2. It passed. The
+seeds of `dv/tests/cases/home_fau_known.list` were changed after it to those
+that miss on this release, which `make coverage` reports without counting.
+The equivalence proofs of `make mutants` run one at a time, M08's alone for
+about 10 minutes, so two cores are estimated to need about 100 minutes,
+which has not been measured.
 
 | target      | what it does                                                     |
 |-------------|------------------------------------------------------------------|
@@ -131,7 +128,7 @@ the requirements.
 | snoop next to a hot row in one of its banks, worst of 12 snoops, cycles to the last answer beat | at most 24 | 17 and 16 (seeds 291 and 296) | `make test` (hot_row_bank) |
 | store snoop read, `sched_store_snoop` to the first answer beat offered, slowest of the store unit test's listed seeds | at most 12, the store's share of the 24 | 11 shipped, 10 reduced | `make test`, `make reduced` (store unit test) |
 | top-level and unit tests, shipped build | all pass | 100 passed, 0 failed | `make coverage`, which runs the lists of `make test` |
-| unit tests and short top-level lists of both blocks, reduced build | all pass | 58 passed, 0 failed (40 of the FAU's lists, 18 of `home_reduced.list`), and seed 253 of the store unit test failing as a known issue | `make reduced` |
+| unit tests and short top-level lists of both blocks, reduced build | all pass | 59 passed, 0 failed (40 of the FAU's lists, 19 of `home_reduced.list`), and seed 253 of the store unit test failing as a known issue | `make reduced` |
 | SymbiYosys proofs, reduced build | all pass | 16 passed, 0 failed (14 unbounded, 2 bounded) | `make formal` |
 | planted faults | at most two waived | 29 killed, 1 proved equivalent (M26) | `make mutants` |
 | RTL line coverage | at least 90% | 99.2% (478 of 482) | `make coverage` |
@@ -191,7 +188,7 @@ it completed, from the flow's reports.
 | `fau_agent` | 2 | finished | 11,783 cells, 2 macros, core 4,932 um2, 43.5% utilization; WC setup +434.5, WC hold +17.2, BC setup +674.0, BC hold +0.5 ps, TNS 0; 0 DRC violations, 0 unrouted nets. The first attempt, on the RTL before the agent's two-entry slices, failed setup by 362.2 ps after clock tree synthesis on `agent_store_fill_valid` and was stopped in global routing | yes |
 | `fau_ingress` | 1 | finished | 14,055 cells, 9 macros, core 8,940 um2, 43.2% utilization; WC setup +436.1, WC hold +73.1, BC setup +725.3, BC hold +1.6 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
 | `fau_regs` | 1 | finished | 20,711 cells, no macro, core 5,888 um2, 44.5% utilization; WC setup +362.9, WC hold +46.0, BC setup +658.7, BC hold +12.7 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
-| `fau_sync` | 2 | the first attempt, under the port budgets before this release's splits, was stopped in detailed routing; the second, under the splits, had not finished when this release was made | | not finished |
+| `fau_sync` | 2 | finished. The first attempt, under the port budgets before this release's splits, was stopped in detailed routing | 18,332 cells, 2 macros, core 10,710 um2, 40.6% utilization; WC setup -388.0 ps and BC setup -232.2 ps, each on one endpoint, WC hold +35.1, BC hold +7.3 ps; 0 DRC violations, 0 unrouted nets. The failing path is an ALU event (`alu_sync_evt`) through the unit into `sync_store_unwatch_valid` in the same cycle, which has no split of its own (Known issues) | no |
 | `fau_egress` | 2 | detailed routing: the router of the second attempt was stopped by the machine running out of memory at 10% of its first pass, and its restart from the stored global routing had not finished when this release was made | after global routing 18,335 cells, 42.1% utilization of a 6,190 um2 core, worst setup slack +431.0 ps and worst hold slack +20.0 ps, no setup or hold violation, no hold buffer | not finished |
 
 The nine runs below were laid out before the current constraints, with 500 ps
@@ -292,9 +289,10 @@ requirements.
     hour, and no such window was left.
   - Of the nine runs clean under the earlier port delays, `fau_ingress`,
     `fau_regs` and `fau_agent` were run again (see Layout runs). `fau_sync`
-    was started in the last release and had not finished. It was started
-    again under this release's port splits and had not finished when this
-    release was made.
+    was started in the last release and had not finished. Its second
+    attempt, under this release's port splits, routed with no DRC violation
+    and failed setup by 388.0 ps on one path that passes the unit in the
+    same cycle without a split of its own.
     `fau_egress` missed after two attempts: the first had not finished when
     the last release was made, and in the second the detailed router was
     killed when the machine ran out of memory. Its best figures are those
@@ -406,13 +404,13 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | 64 agents asking for ownership of one line | served in arrival order | in arrival order, 38.9 cycles per grant | `make test` (one_line_64_agents) |
 | FAU random lines through the home, ops per cycle | at least 0.45 | 0.453, 0.453 and 0.451 on seeds 1, 4 and 5, and 0.447 to 0.455 on seeds 1 to 16 with four seeds below the target (missed, see Known issues) | `make coverage` (plug_perf_random_lines), seeds 1 to 16 on the plugged testbench of `make test` |
 | home node tests | all pass | 117 passed, 0 failed (13 snoop filter unit, 91 top-level, 13 with the FAU plugged in), and four seeds of `plug_perf_random_lines` failing as known issues | `make test-home` |
-| RTL line coverage | at least 90% | 98.9% (363 of 367), the FAU-plugged testbench included | `make coverage` |
-| RTL branch coverage | at least 90% | 98.8% (737 of 746) | `make coverage` |
+| RTL line coverage | at least 90% | 98.9% (367 of 371), the FAU-plugged testbench included | `make coverage` |
+| RTL branch coverage | at least 90% | 99.1% (743 of 750) | `make coverage` |
 | cover points of the test plan | every point reached or excluded with a reason | 63 of 63 reached | `make coverage` |
 | SymbiYosys proofs, reduced build | all pass | 7 passed, 0 failed (5 unbounded, 2 bounded) | `make formal` |
 | message model `fau_home_node` | no violation | 443,682 states, no error | `make model` |
 | pipeline model `fau_home_pipe` | no violation | 541,176 states, no error | `make model` |
-| planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent (M08, M12, M14, M20, M31, M33), none waived. M33 from its proof run alone after the CI run of this release, the others from `make mutants` in that run | `make mutants` |
+| planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent (M08, M12, M14, M20, M31, M33), none waived | `make mutants` |
 | setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -458.8 ps (637,318 cells, 72 macros), measured on the RTL before this release's timing changes to ingress, the line table, the snoop filter and the register file (missed, see Known issues) | `make synth-home` |
 
 Cells per unit before placement, from the same run of `make synth-home` at
@@ -474,7 +472,7 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
 
 | run | attempts | how far it got | figures | clean |
 |-----|---------:|----------------|---------|-------|
-| `fau_home_data` | 1 | detailed routing, third pass at 50%, where the router was killed when the machine ran out of memory | after global routing 16,200 instances with tap cells, 8 macros, core 9,213 um2, 43.2% utilization, worst setup slack +6.2 ps (WC, `data_ingress_wb_ready`), worst hold slack +10.1 ps (BC), no setup or hold violation, 401 hold buffers from clock tree synthesis and 504 from global routing, no routing overflow. The router's first pass left 4,222 violations and its second 640. | not finished |
+| `fau_home_data` | 2 | finished. The first attempt reached detailed routing with no setup or hold violation after global routing (worst setup slack +6.2 ps on `data_ingress_wb_ready`) and its router was killed when the machine ran out of memory, at 6.1 GB of its own. The second restarted the detailed router from the first attempt's global routing on the same RTL and settings | 15,184 cells, 8 macros, core 9,213 um2, 42.9% utilization; WC setup +10.8, WC hold +39.8, BC setup +168.1, BC hold +2.2 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
 | `fau_home_sf` | 1 | placement, stopped at the start of clock tree synthesis because setup was missed far | after detailed placement 39,836 instances with tap cells, 64 macros placed with 2 um halos, core 68,083 um2, 40.8% utilization, power grid inserted without warning, worst setup slack -295.1 ps (WC) and total -305,038 ps on 1,426 endpoints, worst hold slack +21.1 ps before clock tree synthesis. The worst path runs from `table_sf_lookup_valid` through the bank free and join terms into the line register of `u_wait`, and spends 291 ps between the pin and its first logic gate. | no |
 | `fau_home_snoop` | 0 | not started | | not run |
 | `fau_home_mem` | 0 | not started | | not run |
@@ -534,11 +532,11 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   and 7) and do not reach a full line table. The order among several waiters
   of one set, the snoop engine, the data path, ingress and the register file
   have no proof.
-- The home node has no finished layout run. The data path's run reached
-  detailed routing with no setup or hold violation after global routing and
-  was killed by the machine running out of memory, at 6.1 GB of its own. The
-  snoop filter's run missed setup by 295.1 ps after placement and was
-  stopped, and the other units were not run (see Layout runs). The line
+- Of the home node's layout runs only the data path's is finished, and it is
+  clean (second attempt). The snoop filter's run, on the RTL before this
+  release's snoop filter change, missed setup by 295.1 ps after placement and
+  was stopped, and the snoop engine, the memory interface, the register file
+  and ingress were not run (see Layout runs). The line
   table (96,958 cells at the reduced size, `make synth-home REDUCED=1`) is
   over the size of a run. It can be laid out in submodule runs once its own
   logic is a module, its inner connections have budgets and its outbound
