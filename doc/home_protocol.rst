@@ -11,9 +11,9 @@ number. The model is run by the ``rumur`` model checker outside CI, like the
 models of Gersau-FAU (see Protocol models).
 
 A second model, ``dv/protocol/fau_home_pipe.m``, contains the snoop filter's
-lookup and update pipeline cycle by cycle, with its claim table, waiting list,
-pseudo-LRU and sweep, and the parts of the line table that issue lookups and
-updates and act on results. It is described under Pipeline model.
+lookup and update pipeline cycle by cycle, with its update hold, claim table,
+waiting list, pseudo-LRU and sweep, and the parts of the line table that issue
+lookups and updates and act on results. It is described under Pipeline model.
 
 Running the models
 ------------------
@@ -35,15 +35,16 @@ checked by liveness properties instead.
 ==================  ==========  =======  ===========  =========
 Model               State bits  States   Rules fired  Wall time
 ==================  ==========  =======  ===========  =========
-``fau_home_node``   1040        443,682  1,499,198    108 s
-``fau_home_pipe``   467         541,176  853,431      75 s
+``fau_home_node``   1040        443,682  1,499,198    56 s
+``fau_home_pipe``   505         647,676  1,009,108    101 s
 ==================  ==========  =======  ===========  =========
 
-The figures are for the verifier's default thread count on an eight-core
-machine. They were measured with the commands above. ``make model`` runs the
-same commands. The message model's figures are from ``make model`` run on two
-of the eight cores beside other work, where the pipeline model took 210 s for
-the same states.
+The figures are from one run of ``make model``, which runs the commands above
+with the verifier's default thread count, on an eight-core machine shared with
+other runs (a load average of about 30). The wall times are the verifier's
+own and leave out translation and compilation. The whole target, with the two
+Gersau-FAU models, took 361 s. The pipeline model alone on two threads took
+78 s for the same states.
 
 Larger runs of the message model were made once and are not part of the
 shipped run. Before the home's places and the second reset were added, four
@@ -237,9 +238,10 @@ active one of its line, and agent 0 is reset at most once.
 It contains:
 
 * the line table's lookup, update and victim picks, each a registered
-  arbiter, the direct lane that loads a new entry's lookup into the lookup
-  pick in the cycle of its allocation when no lookup waits, and the victim
-  check against the active lines one cycle after the pick
+  arbiter that loads when its register is empty or taken, the direct lane
+  that loads a new entry's lookup into the lookup pick in the cycle of its
+  allocation when no lookup waits, and the victim check against the active
+  lines one cycle after the pick
 * per entry, a transaction through lookup, result, wait for a way, victim
   pick and check, give-back and new lookup, collection, final update and end,
   with the claim kept for the next request of the queue and given back by a
@@ -248,11 +250,18 @@ It contains:
   chooser and so hands the way over
 * the write-back pool transaction, whose hit clears the entry when the writer
   is the owner and gives the claim back otherwise
-* stages L0 to L3 with bank arbitration (update write, parked lookup, L0,
-  sweep), the read of a lookup in the cycle it arrives when L0 is empty and
-  its bank free, tag compare, claim check, way choice, claim write, the pseudo-LRU
-  bit with its forward from L2 to L1, and the hazard check over the cycles of
-  L1 and L2
+* stages L0 to L3 with the bank given in this order: an update write, the
+  parked lookup, the lookup in L0, the sweep, and a new lookup that finds L0
+  empty and is read in the cycle it arrives. Then tag compare, claim check,
+  way choice, claim write, the pseudo-LRU bit with its forward from L2 to L1,
+  and the hazard check over the cycles of L1 and L2
+* the update hold. An update that writes while a lookup waits in L0 is taken
+  into a hold register and written in the next cycle. The update ready is low
+  while the register is full, so the line table's update pick keeps its
+  command. A held update counts as a write for the hazard check from the
+  cycle it is taken, and releases its claim when it is written
+* the parked lookup register, loaded by the waiting list's pick when it is
+  empty or its lookup issues, and held while an update write takes the bank
 * the claim table, one claim per entry, in which a claim wins over a release
   of the same entry in the same cycle
 * the waiting list with its valid, wait, head, woken, busy and link bits, the
@@ -285,8 +294,8 @@ or the sweep missed shows up as a different row.
      - A line is valid in at most one way.
    * - stale read
      - A lookup that produces a result read a row equal to the array at its
-       compare, so it never acts on data older than a write it should have
-       seen.
+       compare with a held update applied, so it never acts on data older
+       than a write that the line table has seen taken.
    * - sweep order
      - Every way the sweep writes still holds the entry that the sweep read.
    * - swept owner
@@ -302,10 +311,14 @@ Cover points show a hit on a claimed way replayed, a chooser that gives its
 victim way back once and twice in one transaction, a waiter woken by a
 release, a lookup replayed for a write after its read, an eviction handing its
 way over, the sweep holding a row with a claimed way, an update landing on
-the row the sweep holds, a write-back clearing its way, and a victim whose
-holders were all swept taken without an eviction.
+the row the sweep holds, a write-back clearing its way, a victim whose
+holders were all swept taken without an eviction, an update held for the
+lookup in L0, a held update that releases a claim, the lookup in L0 still
+waiting while its held update is written, the parked lookup waiting for an
+update write, and a new lookup that waits in L0 because the sweep read the
+bank.
 
-Two cases were examined because the design suggested them.
+Three cases were examined because the design suggested them.
 
 * Sweep against update. An update that writes a way of the row the sweep has
   read, also one that releases its claim in the same update, clears that way
@@ -316,17 +329,31 @@ Two cases were examined because the design suggested them.
   The chooser gives the way back, and its new lookup can reach L2 before the
   replay and choose the same way again. At the model size a chooser gives a
   way back at most twice in one transaction, and every transaction ends.
+* Held update against the parked lookup. The parked lookup takes the bank
+  ahead of the lookup in L0, also in the cycle in which an update is held for
+  that lookup. The lookup in L0 is then read after the held write and not
+  before it. The model reaches this order and every property holds. At the
+  model size the lookup in L0 waits for at most one update write. In the
+  design it can wait once more for every later hold in whose first cycle
+  another parked lookup issues, which needs more replays than the model
+  makes.
 
-These variants were run once and are not part of ``make model``. With
-``SWEEP_SKIPS_CLAIMED`` set to 1, the sweep as first built, the model fails as
-HOME-PIPE-1. With that setting and the swept owner checks and the liveness
-properties taken out, every other property, the sweep order included, holds
-with 599,793 states. Without the claim
-check in way choice the model fails on way ownership, without the hazard check
-on the stale read assertion, without the sweep's drop of updated ways on the
-sweep order assertion, and without the wake-up of waiters on progress. With at
-most two give-backs per transaction written as an invariant, it passes with
-541,176 states.
+These variants were run once on the present model, on two threads, and are
+not part of ``make model``. With ``SWEEP_SKIPS_CLAIMED`` set to 1, the sweep
+as first built, the model fails as HOME-PIPE-1, on the invariant that no
+unclaimed way names a swept agent as owner. With that setting and the swept
+owner checks and the liveness properties taken out, every other property, the
+sweep order included, holds with 721,246 states. Without the claim check in
+way choice the model fails on way ownership, without the hazard check on the
+stale read assertion, without the sweep's drop of updated ways on the sweep
+order assertion, and without the wake-up of waiters on progress (a waiting
+allocation that never gets a way). With at most two give-backs per
+transaction written as an assertion, it passes with 647,676 states. With an
+assertion that the lookup in L0 never waits for a second update write, it
+passes with 647,684 states. A held update that counts for the hazard check
+only from the cycle in which it is written also passes, with 647,604 states,
+so the model does not show a case that needs the count from the cycle the
+update is taken.
 
 Left out of the pipeline model
 ------------------------------
@@ -334,6 +361,10 @@ Left out of the pipeline model
 * Sets and banks. Every lookup, update and sweep write is to the one set, so
   the set compares of the hazard check, the claim table and the waiting list
   are always true, and a lookup never waits for an update to another bank.
+  Every update write is held while L0 holds a lookup, and the parked lookup
+  always reads the bank of L0. The sweep therefore never takes the bank of a
+  held update in the cycle the update is taken, which the design allows when
+  the parked lookup reads another bank.
 * Clearing after reset. The filter starts filled.
 * The seven-bit tree of eight ways. Two ways have one bit.
 * More than two requests in a run, queues of more than one waiting request,

@@ -89,6 +89,12 @@ type
     waiter: boolean;
   end;
 
+  park_reg_t: record
+    valid: boolean;
+    lte: lte_t;
+    waiter: boolean;
+  end;
+
   compare_stage_t: record
     valid: boolean;
     lte: lte_t;
@@ -140,6 +146,8 @@ var
   tree: boolean;
   claim: array [lte_t] of claim_t;
   park: array [lte_t] of park_t;
+  park_reg: park_reg_t;
+  hold: update_t;
   l0: pick_t;
   l1: read_stage_t;
   l2: compare_stage_t;
@@ -351,7 +359,8 @@ end;
 function Quiet(): boolean;
 begin
   return forall e: lte_t do !Active(e) & !park[e].valid endforall
-       & !lookup_pick.valid & !update_pick.valid & !l0.valid & !l1.valid & !l2.valid
+       & !lookup_pick.valid & !update_pick.valid & !hold.valid & !park_reg.valid
+       & !l0.valid & !l1.valid & !l2.valid
        & !result.valid & !victim_pick.valid & !victim_check.valid & !sweep.active;
 end;
 
@@ -380,6 +389,10 @@ begin
     park[e].linked := false;
     IdleTxn(txn[e]);
   endfor;
+  undefine park_reg;
+  park_reg.valid := false;
+  undefine hold;
+  hold.valid := false;
   undefine l0;
   l0.valid := false;
   undefine l1;
@@ -442,6 +455,8 @@ var
   n_tree: boolean;
   n_claim: array [lte_t] of claim_t;
   n_park: array [lte_t] of park_t;
+  n_park_reg: park_reg_t;
+  n_hold: update_t;
   n_l0: pick_t;
   n_l1: read_stage_t;
   n_l2: compare_stage_t;
@@ -453,19 +468,28 @@ var
   n_victim_pick: pick_t;
   n_sweep_mask: boolean;
 
+  update_ready: boolean;
+  update_take: boolean;
+  update_hold: boolean;
+  update_now: update_t;
+  update_apply: boolean;
   update_write: boolean;
   update_release: boolean;
+  update_touch: boolean;
+  update_open: boolean;
 
   runnable: flags_t;
   park_issue: lte_opt_t;
+  park_go: boolean;
+  park_free: boolean;
   l0_issue: boolean;
   l0_direct: boolean;
   lookup_ready: boolean;
   issue_valid: boolean;
   issue_lte: lte_t;
-  issue_alloc: boolean;
   issue_waiter: boolean;
   bank_free: boolean;
+  sweep_busy: boolean;
 
   claimed_any: array [way_t] of boolean;
   read_change: array [way_t] of boolean;
@@ -502,6 +526,7 @@ var
   l2_way: way_t;
   l2_claim: boolean;
   entry: way_rec_t;
+  view: ways_t;
   tail: lte_t;
 
   want: flags_t;
@@ -538,43 +563,43 @@ begin
   n_txn := txn;
   n_sweep_mask := sweep_mask;
 
-  -- update port, always ready
-  update_write := update_pick.valid & update_pick.write;
-  update_release := update_pick.valid & update_pick.release;
+  -- update port, ready while the hold register is empty. A write to the bank of the lookup in
+  -- L0 is held and applied in the next cycle, and counts as a write from the cycle it is taken.
+  update_ready := !hold.valid;
+  update_take := update_pick.valid & update_ready;
+  update_hold := update_take & update_pick.write & l0.valid;
+  if hold.valid then
+    update_now := hold;
+  else
+    update_now := update_pick;
+  endif;
+  update_apply := hold.valid | (update_take & !update_hold);
+  update_write := update_apply & update_now.write;
+  update_release := update_apply & update_now.release;
+  update_touch := (hold.valid | update_take) & (update_now.write | update_now.release);
 
-  -- accept stage: an update write takes the bank, then a parked lookup, then L0
+  -- accept stage: an applied update write takes the bank, then the parked lookup, then L0,
+  -- then the sweep, then a new lookup past the empty input register
+  park_go := park_reg.valid & !update_write;
+  park_free := !park_reg.valid | park_go;
   for e: lte_t do
     runnable[e] := park[e].valid & !park[e].busy
-                 & (!park[e].wait | (park[e].head & park[e].woken)) & !update_write;
+                 & (!park[e].wait | (park[e].head & park[e].woken));
   endfor;
-  park_issue := Arbitrate(park_ptr, runnable);
-  l0_issue := l0.valid & park_issue = NUM_LTE & !update_write;
-  l0_direct := lookup_pick.valid & !l0.valid & park_issue = NUM_LTE & !update_write;
-  lookup_ready := !l0.valid | l0_issue;
-  issue_valid := park_issue != NUM_LTE | l0_issue | l0_direct;
-  issue_lte := 0;
-  issue_alloc := false;
-  issue_waiter := false;
-  if park_issue != NUM_LTE then
-    issue_lte := park_issue;
-    issue_alloc := park[park_issue].alloc;
-    issue_waiter := park[park_issue].wait;
-  elsif l0_issue then
-    issue_lte := l0.lte;
-    issue_alloc := txn[l0.lte].kind = K_REQ;
-  elsif l0_direct then
-    issue_lte := lookup_pick.lte;
-    issue_alloc := txn[lookup_pick.lte].kind = K_REQ;
+  park_issue := NUM_LTE;
+  if park_free then
+    park_issue := Arbitrate(park_ptr, runnable);
   endif;
-  bank_free := !update_write & !issue_valid;
+  l0_issue := l0.valid & !park_go & !update_write;
+  bank_free := !update_write & !park_go & !l0_issue;
 
-  -- sweep at the lowest priority. Its read data is the row at the start of this cycle,
-  -- because no other unit used the bank in the cycle of the read.
+  -- sweep. Its read data is the row at the start of this cycle, because no other unit used the
+  -- bank in the cycle of the read.
   for w: way_t do
     claimed_any[w] := exists e: lte_t do claim[e].valid & claim[e].way = w endexists;
     read_change[w] := Valid(sf[w]) & sf[w].holders[0];
     read_clear[w] := read_change[w] & !sf[w].holders[1];
-    read_stale[w] := update_write & update_pick.way = w;
+    read_stale[w] := update_write & update_now.way = w;
     write_ways[w] := sweep.held & sweep.change[w] & !read_stale[w]
                    & (SWEEP_SKIPS_CLAIMED = 0 | !claimed_any[w]);
   endfor;
@@ -586,6 +611,21 @@ begin
   read_go := sweep.active & sweep.next_row = 0 & bank_free & !write_go & !capture_lost;
   bank_idle := sweep.next_row = 1 & !sweep.read & !sweep.held;
   sweep_start := !sweep.active & !sweep.done_valid & sweep_mask;
+  sweep_busy := read_go | write_go;
+
+  l0_direct := lookup_pick.valid & !l0.valid & !park_go & !update_write & !sweep_busy;
+  lookup_ready := !l0.valid | l0_issue;
+  issue_valid := park_go | l0_issue | l0_direct;
+  issue_lte := 0;
+  issue_waiter := false;
+  if park_go then
+    issue_lte := park_reg.lte;
+    issue_waiter := park_reg.waiter;
+  elsif l0_issue then
+    issue_lte := l0.lte;
+  elsif l0_direct then
+    issue_lte := lookup_pick.lte;
+  endif;
 
   -- compare stage
   replay := false;
@@ -627,7 +667,7 @@ begin
       victim_way := 0;
     endif;
     set_waiters := exists e: lte_t do e != l2.lte & park[e].valid & park[e].wait endexists;
-    hazard := l2.hazard | update_write | update_release | write_go;
+    hazard := l2.hazard | update_touch | write_go;
     replay := hazard | (hit_any & claimed[hit_way]);
     blocked := !hit_any & l2_alloc
              & ((!l2.waiter & set_waiters) | (!free_any & !victim_any));
@@ -649,9 +689,14 @@ begin
     endif;
     l2_claim := done & l2_kind != W_NONE;
 
+    -- the table's view of the row includes a held update
     if done | join then
+      view := sf;
+      if hold.valid then
+        view[hold.way] := hold.entry;
+      endif;
       for w: way_t do
-        assert SameWay(l2.ways[w], sf[w]) "lookup acts on a row older than a write";
+        assert SameWay(l2.ways[w], view[w]) "lookup acts on a row older than a write";
       endfor;
     endif;
     if l2_claim then
@@ -661,8 +706,8 @@ begin
 
   -- claims and pseudo-LRU, a claim winning over its own release
   if update_release then
-    undefine n_claim[update_pick.owner];
-    n_claim[update_pick.owner].valid := false;
+    undefine n_claim[update_now.owner];
+    n_claim[update_now.owner].valid := false;
   endif;
   if l2_claim then
     n_claim[l2.lte].valid := true;
@@ -696,7 +741,16 @@ begin
     endif;
   endif;
 
-  -- waiting list, in the order of the design's assignments
+  -- waiting list, in the order of the design's assignments, and its pick register
+  undefine n_park_reg;
+  n_park_reg.valid := false;
+  if park_issue != NUM_LTE then
+    n_park_reg.valid := true;
+    n_park_reg.lte := park_issue;
+    n_park_reg.waiter := park[park_issue].wait;
+  elsif park_reg.valid & !park_go then
+    n_park_reg := park_reg;
+  endif;
   if park_issue != NUM_LTE then
     if park[park_issue].wait then
       n_park[park_issue].busy := true;
@@ -772,7 +826,7 @@ begin
     n_l2.valid := true;
     n_l2.lte := l1.lte;
     n_l2.waiter := l1.waiter;
-    n_l2.hazard := update_write | update_release | write_go;
+    n_l2.hazard := update_touch | write_go;
     n_l2.ways := sf;
     n_l2.tree := n_tree;
   endif;
@@ -795,7 +849,7 @@ begin
 
   -- array writes
   if update_write then
-    u := update_pick;
+    u := update_now;
     if u.kind = K_REQ then
       assert !Valid(sf[u.way]) | sf[u.way].line = u.line | sf[u.way].line = u.displaced
         "final update overwrites another line's entry";
@@ -877,14 +931,28 @@ begin
     n_lookup_pick := lookup_pick;
   endif;
 
-  -- update pick, taken in the next cycle
+  -- hold register
+  undefine n_hold;
+  n_hold.valid := false;
+  if update_hold then
+    n_hold := update_pick;
+    undefine n_hold.issuer;
+  endif;
+
+  -- update pick, loaded when empty or taken
   for e: lte_t do
     want[e] := txn[e].state = T_UPDATE | txn[e].state = T_RELEASE;
   endfor;
-  update_gnt := Arbitrate(update_ptr, want);
+  update_open := !update_pick.valid | update_ready;
+  update_gnt := NUM_LTE;
+  if update_open then
+    update_gnt := Arbitrate(update_ptr, want);
+  endif;
   undefine n_update_pick;
   n_update_pick.valid := false;
-  if update_gnt != NUM_LTE then
+  if !update_open then
+    n_update_pick := update_pick;
+  elsif update_gnt != NUM_LTE then
     update_ptr := NextPtr(update_gnt);
     t := txn[update_gnt];
     n_update_pick.valid := true;
@@ -1003,7 +1071,7 @@ begin
         n_txn[e].state := T_WAY;
       endif;
     endif;
-    if update_pick.valid & update_pick.issuer = e then
+    if update_take & update_pick.issuer = e then
       if t.state = T_RELEASED then
         if t.skip then
           n_txn[e].state := T_DONE;
@@ -1014,7 +1082,7 @@ begin
         n_txn[e].state := T_DONE;
       endif;
     endif;
-    if update_pick.valid & update_pick.evict & update_pick.owner = e then
+    if update_take & update_pick.evict & update_pick.owner = e then
       n_txn[e].way_wait := false;
     endif;
     if collect = e then
@@ -1104,6 +1172,8 @@ begin
   tree := n_tree;
   claim := n_claim;
   park := n_park;
+  park_reg := n_park_reg;
+  hold := n_hold;
   l0 := n_l0;
   l1 := n_l1;
   l2 := n_l2;
@@ -1180,7 +1250,26 @@ cover "sweep holds a row with a claimed way"
   endexists;
 
 cover "update lands on the row the sweep holds"
-  sweep.held & update_pick.valid & update_pick.write & sweep.change[update_pick.way];
+  sweep.held
+  & ((hold.valid & sweep.change[hold.way])
+     | (!hold.valid & !l0.valid & update_pick.valid & update_pick.write
+        & sweep.change[update_pick.way]));
+
+cover "update held for the lookup in the input register"
+  hold.valid;
+
+cover "held update with the input register still waiting"
+  hold.valid & l0.valid;
+
+cover "parked lookup waits for an update write"
+  park_reg.valid
+  & (hold.valid | (!l0.valid & update_pick.valid & update_pick.write));
+
+cover "held update that releases a claim"
+  hold.valid & hold.release;
+
+cover "lookup waits in the input register behind a sweep read"
+  l0.valid & sweep.read;
 
 cover "write-back clears its way"
   update_pick.valid & update_pick.kind = K_WB & update_pick.write;

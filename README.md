@@ -409,7 +409,7 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | cover points of the test plan | every point reached or excluded with a reason | 63 of 63 reached | `make coverage` |
 | SymbiYosys proofs, reduced build | all pass | 7 passed, 0 failed (5 unbounded, 2 bounded) | `make formal` |
 | message model `fau_home_node` | no violation | 443,682 states, no error | `make model` |
-| pipeline model `fau_home_pipe` | no violation | 541,176 states, no error | `make model` |
+| pipeline model `fau_home_pipe` | no violation | 647,676 states, no error | `make model` |
 | planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent (M08, M12, M14, M20, M31, M33), none waived | `make mutants` |
 | setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -458.8 ps (637,318 cells, 72 macros), measured on the RTL before this release's timing changes to ingress, the line table, the snoop filter and the register file (missed, see Known issues) | `make synth-home` |
 
@@ -541,15 +541,20 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   over the size of a run. It can be laid out in submodule runs once its own
   logic is a module, its inner connections have budgets and its outbound
   part gets a core that holds 8,682 port bits (`doc/physical.rst`).
-- The snoop filter holds an update that writes the bank of the lookup in its
-  input register for one cycle, and the sweep now takes its bank ahead of a
-  lookup that skips the input register. The pipeline model `fau_home_pipe`
-  has neither (its banks go to the update write first, then the parked
-  lookup, the input register and the sweep), and no directed test drives the
-  held update. It is run by every test with traffic on one bank, most of all
-  `plug_perf_random_lines`, where the update port is refused in about 15% of
-  the cycles after a hold, with the snoop filter's checker bound, and the
-  three snoop filter proofs pass with it.
+- No directed test drives the snoop filter's held update. It is run by every
+  test with traffic on one bank, most of all `plug_perf_random_lines`, where
+  the update port is refused in about 15% of the cycles after a hold, with
+  the snoop filter's checker bound, and the three snoop filter proofs and the
+  pipeline model `fau_home_pipe` pass with it. The model has one bank, so it
+  never lets the sweep take the bank of an update in the cycle the update is
+  held, which the design does when the parked lookup reads another bank.
+  The parked lookup also goes ahead of the lookup in the input register in
+  the cycle in which an update is held for that lookup, so that lookup is
+  read after the held write, and it waits once more for every later hold in
+  whose first cycle another parked lookup issues. A lookup in the input
+  register therefore can wait for more than the one update that
+  `doc/home_architecture.rst` gives. The model reaches the first wait but is
+  too small for a second (`doc/home_protocol.rst`).
 - Both home protocol models are small (three agents and two lines, one set
   of two ways), and leave out beats, memory order, the write buffer, the home
   reset and the order among several waiters of one set
