@@ -331,9 +331,9 @@ Three cases were examined because the design suggested them.
   way back at most twice in one transaction, and every transaction ends.
 * Held update against the parked lookup. The parked lookup takes the bank
   ahead of the lookup in L0, also in the cycle in which an update is held for
-  that lookup. The lookup in L0 is then read after the held write and not
-  before it. The model reaches this order and every property holds. At the
-  model size the lookup in L0 waits for at most one update write. In the
+  that lookup, so the lookup in L0 is read after the held write and not
+  before it (HOME-PIPE-2). Every property holds in that order. At the model
+  size the lookup in L0 then waits for at most one update write. In the
   design it can wait once more for every later hold in whose first cycle
   another parked lookup issues, which needs more replays than the model
   makes.
@@ -350,7 +350,8 @@ order assertion, and without the wake-up of waiters on progress (a waiting
 allocation that never gets a way). With at most two give-backs per
 transaction written as an assertion, it passes with 647,676 states. With an
 assertion that the lookup in L0 never waits for a second update write, it
-passes with 647,684 states. A held update that counts for the hazard check
+passes with 647,684 states. An assertion that the lookup in L0 is read in
+the cycle in which its update is held fails as HOME-PIPE-2. A held update that counts for the hazard check
 only from the cycle in which it is written also passes, with 647,604 states,
 so the model does not show a case that needs the count from the cycle the
 update is taken.
@@ -490,3 +491,22 @@ Counterexamples and their resolution
        final entry still named the agent.
      - Decision 10. The sweep clears agent 0 from way 0 although it is
        claimed.
+   * - HOME-PIPE-2
+     - Agent 0 asks for line 0 with ReadOwn, and its entry chooses way 0,
+       which holds line 1, as its victim. Agent 0's write-back of line 1
+       takes the write-back entry, and agent 1 asks for line 2 with ReadOwn.
+       The write-back lookup hits the way claimed by the first entry and is
+       replayed. The first entry gives the way back because line 1 is
+       active, and its release replays the write-back lookup again. Agent 0
+       is reset and the sweep reads the set, so the first entry's new lookup
+       goes into L0, while the write-back lookup is picked into the parked
+       lookup register. In the next cycle agent 1's final update of way 1 is
+       held for the lookup in L0, and the parked lookup takes the bank. The
+       held write takes it in the next cycle, so the lookup in L0 is read
+       after that write at the earliest. The failing assertion is a probe
+       run once, which states the wait of one update that the
+       microarchitecture gives for the snoop filter pipeline.
+     - The wait bound of the microarchitecture holds only when no parked
+       lookup issues in the cycle of the hold. No property of the model
+       fails, and the order of the design is kept. The README lists the
+       longer wait as a known issue.

@@ -553,8 +553,9 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   read after the held write, and it waits once more for every later hold in
   whose first cycle another parked lookup issues. A lookup in the input
   register therefore can wait for more than the one update that
-  `doc/home_architecture.rst` gives. The model reaches the first wait but is
-  too small for a second (`doc/home_protocol.rst`).
+  `doc/home_architecture.rst` gives. The model reaches a lookup read after
+  its held write (HOME-PIPE-2 in `doc/home_protocol.rst`) but is too small
+  for a second wait.
 - Both home protocol models are small (three agents and two lines, one set
   of two ways), and leave out beats, memory order, the write buffer, the home
   reset and the order among several waiters of one set
