@@ -350,7 +350,9 @@ order assertion, and without the wake-up of waiters on progress (a waiting
 allocation that never gets a way). With at most two give-backs per
 transaction written as an assertion, it passes with 647,676 states. With an
 assertion that the lookup in L0 never waits for a second update write, it
-passes with 647,684 states. An assertion that the lookup in L0 is read in
+passes with 647,684 states, and with three requests in a run it explored
+about 18.5 million states in 25 minutes without a violation before the run
+was stopped. An assertion that the lookup in L0 is read in
 the cycle in which its update is held fails as HOME-PIPE-2. A held update that counts for the hazard check
 only from the cycle in which it is written also passes, with 647,604 states,
 so the model does not show a case that needs the count from the cycle the
