@@ -261,7 +261,9 @@ It contains:
   command. A held update counts as a write for the hazard check from the
   cycle it is taken, and releases its claim when it is written
 * the parked lookup register, loaded by the waiting list's pick when it is
-  empty or its lookup issues, and held while an update write takes the bank
+  empty or its lookup issues, and held while an update write takes the bank.
+  The pick is made from the list's flops alone, which at one bank allows the
+  same cycles as a pick that waits for the bank
 * the claim table, one claim per entry, in which a claim wins over a release
   of the same entry in the same cycle
 * the waiting list with its valid, wait, head, woken, busy and link bits, the
