@@ -396,7 +396,11 @@ A WAITNE answered RETRY runs the same unwatch check as a freed waiter.
 An arrival with a disagreeing count is logged on ``sync_regs_log`` as
 well as answered ERR_BARRIER.
 ``sync_store_unwatch`` clears a watched bit when the last waiter of a line is
-gone and no park for the line is pending.
+gone and no park for the line is in the wait table or the event queue. A park
+of the line in stage W of the ALU is not checked, because its
+``alu_store_watch`` reaches the tags in the same cycle and a watch set takes
+precedence over an unwatch there. The unwatch therefore depends on no ALU
+signal of its own cycle.
 
 Registers and regions
 ~~~~~~~~~~~~~~~~~~~~~

@@ -202,7 +202,6 @@ module fau_sync
   // unwatch check
   logic                              unwatch_check_q;
   logic          [        KEY_W-1:0] unwatch_loc_q;
-  logic                              unwatch_alu_park;
 
   // out of reset, losses and barrier resets
   always_ff @(posedge clk or negedge rst_n) begin
@@ -687,10 +686,9 @@ module fau_sync
     end
   end
 
-  assign unwatch_alu_park = alu_sync_evt_valid && (alu_sync_evt.kind == EV_PARK) &&
-                            (alu_sync_evt.loc == fau_loc_t'(unwatch_loc_q));
-  assign sync_store_unwatch_valid = unwatch_check_q && (unwatch_match == '0) && !evq_park_hit &&
-                                    !unwatch_alu_park;
+  // A park of the line in stage W of the ALU is not checked here. Its watch set reaches the tags
+  // in the same cycle and wins over the unwatch there, which keeps the ALU event off this port.
+  assign sync_store_unwatch_valid = unwatch_check_q && (unwatch_match == '0) && !evq_park_hit;
   assign sync_store_unwatch = fau_loc_t'(unwatch_loc_q);
 
 endmodule

@@ -17,6 +17,9 @@ module fau_store_tags_chk
     input logic         [      NUM_LOCS-1:0] dirty_q,
     input logic         [      NUM_LOCS-1:0] pinned_q,
     input logic         [      NUM_LOCS-1:0] evicting_q,
+    input logic                              watch_valid,
+    input fau_loc_t                          watch_loc,
+    input logic         [      NUM_LOCS-1:0] watched_q,
     input logic         [         SET_W-1:0] query_set,
     input logic         [      NUM_WAYS-1:0] query_partial
 );
@@ -57,6 +60,15 @@ module fau_store_tags_chk
   a_line_in_one_way :
   assert property (@(posedge clk) disable iff (!rst_n) !line_twice(valid_q, loc_tag_q));
 
+  // The synchronization unit does not hold back an unwatch for a park in stage W, so the
+  // park's watch set must win over an unwatch, fill or invalidation of its cycle.
+  logic [$clog2(NUM_LOCS)-1:0] watch_index_q;
+
+  always_ff @(posedge clk) watch_index_q <= {watch_loc.set, watch_loc.way};
+
+  a_watch_set_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) watch_valid |=> watched_q[watch_index_q]);
+
   // a line with a partial is written back dirty
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_partial
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -79,6 +91,9 @@ bind fau_store_tags fau_store_tags_chk u_store_tags_chk (
     .dirty_q(dirty_q),
     .pinned_q(pinned_q),
     .evicting_q(evicting_q),
+    .watch_valid(watch_valid),
+    .watch_loc(watch_loc),
+    .watched_q(watched_q),
     .query_set(query_set),
     .query_partial(query_partial)
 );
