@@ -288,9 +288,10 @@ ALU and store
 answers in the same cycle from registered state. The row arrives on
 ``store_alu_rd_data`` in the next cycle (stage D). A refused read holds stage
 R, and ``alu_sched_stall`` holds stage I. The ALU works out the refusal itself
-from its own stage W and from a registered copy of the banks that a store
-access will block (``store_alu_rd_block``, sent one cycle ahead), so the stall
-never waits for the grant or for a store request. ``alu_store_wr`` writes one
+from its own stage W and from the banks that a store access blocks in this
+cycle, which the arbiter decides one cycle ahead and sends from a flop
+(``store_alu_rd_block``). The stall therefore never waits for the grant or for
+a store request. ``alu_store_wr`` writes one
 whole row in stage W and is never refused. It also marks the way dirty.
 
 Bank arbitration ranks, per bank and cycle: ALU write, ALU read, snoop read,

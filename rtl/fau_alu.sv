@@ -17,7 +17,7 @@ module fau_alu
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                store_alu_rd_gnt,
     /* verilator lint_on UNUSEDSIGNAL */
-    // banks that refuse the next cycle's read
+    // banks that refuse this cycle's read
     input  logic           [     NUM_BANKS-1:0] store_alu_rd_block,
     input  logic           [         ROW_W-1:0] store_alu_rd_data,
     output logic                                alu_store_wr_valid,
@@ -81,7 +81,6 @@ module fau_alu
   fau_bank_addr_t                 row_r;
   logic                           match_r;
   logic                           refused_r;
-  logic           [NUM_BANKS-1:0] rd_block_q;
   logic                           advance_r;
   logic                           take_i;
   alu_op_t                        op_r;
@@ -147,15 +146,10 @@ module fau_alu
   assign alu_store_rd_addr = row_r;
 
   // The bank refuses the read exactly when W writes it or a store access it
-  // refused last cycle goes first. Both are known here from flops, which keeps
-  // the store's requests off the stall and the scheduler's issue.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rd_block_q <= '0;
-    else rd_block_q <= store_alu_rd_block;
-  end
-
+  // refused last cycle goes first. Both come from flops, the second from the
+  // banks, which keeps the store's requests off the stall and the scheduler's issue.
   assign refused_r = (w_valid_q && w_write_q && (w_op_q.row.bank == row_r.bank))
-                   || rd_block_q[row_r.bank];
+                   || store_alu_rd_block[row_r.bank];
   assign alu_sched_stall = alu_store_rd_valid && refused_r;
   assign advance_r = r_valid_q && !alu_sched_stall;
   assign take_i = sched_alu_issue_valid && !alu_sched_stall;

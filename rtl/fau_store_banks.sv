@@ -132,13 +132,14 @@ module fau_store_banks
 
   assign alu_rd_data = bank_rdata[alu_rd_bank_q];
 
-  // The alu keeps its own copy of the next cycle's blocked banks. An announced
-  // snoop read blocks the bank unless the alu read of the bank was just refused,
-  // which would stretch that read past its own bound.
+  // The blocked banks of the next cycle go to the alu from a flop, so that no
+  // bank request reaches the alu in its own cycle. An announced snoop read
+  // blocks the bank unless the alu read of the bank was just refused, which
+  // would stretch that read past its own bound.
   assign store_refused_d = ((snp_refused | fill_refused | wb_refused | fold_refused)
                          & ~(snp_gnt | fill_gnt | wb_gnt | fold_gnt))
                          | (snp_next_req & ~alu_rd_refused);
-  assign alu_rd_block = store_refused_d;
+  assign alu_rd_block = store_refused_q;
 
   // bank hold after two refusals in a row, then the streak restarts
   assign snp_refused = snp_req & ~snp_gnt;
