@@ -55,6 +55,21 @@ Ports                                                         input delay (max) 
 ``query_partial``                                             900 ps             1700 ps
 ``merge_fits``                                                1200 ps            1400 ps
 ``victim_valid``, ``victim_loc``, ``victim_tag``              1800 ps            800 ps
+``alu_rd_block`` of the banks                                 \-                 2300 ps
+``store_alu_rd_block``                                        300 ps             \-
+``alu_sched_stall``                                           900 ps             1700 ps
+``sched_ingress_free_valid``, ``sched_ingress_free_entry``    1400 ps            1200 ps
+``dirty_loc``, ``pend_loc``                                   400 ps             2200 ps
+``alu_store_watchq_loc``                                      \-                 2200 ps
+``watchq_loc`` of the tags                                    400 ps             \-
+``partial_wb_loc``, ``partial_snp_loc``                       \-                 2200 ps
+``wb_loc``, ``snp_loc`` of the partial sums                   400 ps             \-
+``wb_acc``, ``wb_split``, ``snp_acc``, ``snp_split``          \-                 1400 ps
+``partial_*_acc``, ``partial_*_split``                        1200 ps            \-
+``fold_busy``, ``fold_busy_loc``                              300 ps             2300 ps
+``fold_next_busy``                                            2000 ps            600 ps
+``fold_next_loc``                                             1800 ps            800 ps
+``snp_next_req``                                              2350 ps            250 ps
 ============================================================  =================  =================
 
 The home node's units use the same rules. Its APB4 ports (``apb_home_*``,
@@ -219,10 +234,14 @@ Connections                                     Change
 ==============================================  ===========================================================
 partial sums to outbound, outbound to banks,    The ALU read ranks above the snoop read and is granted from
 ALU to banks, banks to ALU                      registered state only. The ALU decides its own stall from
-                                                stage W and from a registered copy of the banks that a
-                                                refused store access blocks, which the arbiter sends one
-                                                cycle ahead (``store_alu_rd_block``). No store request
-                                                reaches the ALU stall or the scheduler in the same cycle.
+                                                stage W and from the banks that a refused store access
+                                                blocks, which the arbiter decides one cycle ahead and sends
+                                                from its own flop (``store_alu_rd_block``). No store request
+                                                reaches the ALU stall or the scheduler in the same cycle,
+                                                and every bank request ends in the banks.
+ALU to sync, sync to tags                       The unwatch is not held back for a park in stage W of the
+                                                ALU, because the park's watch set wins over the unwatch in
+                                                the tags. No ALU event reaches ``sync_store_unwatch_valid``.
 banks to scheduler                              A held bank cancels the scheduler's pick instead of taking
                                                 lines out of the choice, so the hold only gates the commit.
 scheduler to ingress, scheduler to sync         The stall that frees the request buffer entry and takes a
@@ -280,17 +299,45 @@ Since the last figures the scheduler's part of the lookup grew from 1687 to
 ingress. The worst setup slack of the block is +257.0 ps, inside
 the scheduler.
 
-Other paths pass a unit in the same cycle and still enter it with the default
-input delay of 1300 ps, which leaves the unit in the middle less than its
-measured part before the output delay of its far port. They are the fold adder's inputs from the outbound path
-through the partial sums and back (376 to 396 ps in the partial sums), the
-dirty query of the outbound path, the watch query of the ALU and the pending
-query of the landing buffer through the tags (440 to 500 ps in the tags), the
-snoop, fold and victim requests that pass the outbound path and the banks
-into the banks' refusal of the ALU, the ALU's stall through the scheduler
-into ingress and the synchronization unit, and an ALU event through the
-synchronization unit into the tags. Their worst slack in ``make synth`` is
-between +1066 and +1990 ps, so each has room for a split of its own.
+Five more kinds of path pass a unit in the same cycle and had no budget for
+the unit in the middle. Their worst slack in ``make synth`` was between +1066
+and +1990 ps, and the module runs that hold their ports would fail setup on
+them. Two are cut by the RTL changes above. An ALU event no longer reaches the
+unwatch, whose run failed setup by 388.0 ps on that one path. The refusal of
+the ALU's read, which the snoop, fold and victim requests reached through the
+outbound path and the banks, now leaves the banks from a flop. The others
+have splits of their own. They were set from the RTL of each part and from
+the middle parts that ``make synth`` measured (376 to 396 ps in the partial
+sums for the fold adders' partials, 440 to 500 ps in the tags for the
+queries). The end parts were not measured, and ``make synth`` has not been
+run under these splits.
+
+=========================  ==============================================  ================================
+Connection                 Path                                            Budgets (ps)
+=========================  ==============================================  ================================
+ALU to scheduler           stall from ALU flops through the free valid     800, 400, 1100
+                           into ingress
+ALU to scheduler           stall through the recheck ready into the        800, 1000, 500
+                           synchronization unit
+banks to ALU               refused banks from the banks' flop through      200, 500, 400, 1100
+                           the stall into ingress
+outbound, fill, ALU to     location of the dirty, pending or watch         300, 800, 1200
+tags                       query, through the tags and back into a flop
+outbound to partial sums   location of a read-out through the slot match   300, 700, 1300
+                           and the fold adder into the row flops
+partial sums to outbound   fold state from flops into the snoop read       200, 500
+                           request
+partial sums to outbound   fold grant through the fold's next busy and     800, 700, 200, 250, 150
+                           the snoop read announcement into the banks
+partial sums to outbound   snoop of the scheduler through the fold's       1200, 400, 450, 150
+                           next location and the announcement
+=========================  ==============================================  ================================
+
+The fold's state and the bank requests keep the 800 ps of a requester, and a
+grant keeps its 800 ps in the requester, which the announcement of the next
+snoop read splits among the partial sums, the outbound path and the banks.
+The ingress part of the free valid goes from 1200 to 1100 ps, because the
+stall reaches it.
 The lookup also reaches the flops of the store's own snoop hold, which sit
 outside the five module runs.
 

@@ -89,6 +89,51 @@ input_delay 1200 [ports input {merge_fits}]
 output_delay 800 [ports output {victim_valid victim_loc victim_tag}]
 input_delay 1800 [ports input {victim_valid victim_loc victim_tag}]
 
+# The ALU's stall passes the scheduler into the free of a request buffer entry and into the
+# recheck ready in the same cycle. It starts at ALU flops, or at the banks' flop of the banks
+# that refuse this cycle's read, which takes 200 ps there. The ALU has 800 ps from the cycle
+# start, the scheduler 400 ps up to the free and 1000 ps up to the ready, ingress 1100 ps and
+# the synchronization unit 500 ps.
+output_delay 2300 [ports output {alu_rd_block}]
+input_delay 300 [ports input {store_alu_rd_block}]
+output_delay 1700 [ports output {alu_sched_stall}]
+input_delay 900 [ports input {alu_sched_stall}]
+output_delay 1200 [ports output {sched_ingress_free_valid sched_ingress_free_entry}]
+input_delay 1400 [ports input {sched_ingress_free_valid sched_ingress_free_entry}]
+
+# The dirty, watch and pending queries name a location from a flop or a queue head, read one
+# bit of the tags and return in the same cycle: 300 ps in the requester, 800 ps in the tags and
+# 1200 ps back in the requester, where the bit goes into a flop.
+output_delay 2200 [ports output {dirty_loc pend_loc alu_store_watchq_loc}]
+input_delay 400 [ports input {dirty_loc pend_loc watchq_loc}]
+
+# The fold adders of the outbound path take the partial of the line they read out in the same
+# cycle: 300 ps from the outbound path's flops, 700 ps for the partial sums' slot match and
+# 1300 ps for the adder and the row flops.
+output_delay 2200 [ports output {partial_wb_loc partial_snp_loc}]
+input_delay 400 [ports input {wb_loc snp_loc}]
+output_delay 1400 [ports output {wb_acc wb_split snp_acc snp_split}]
+input_delay 1200 [ports input {partial_wb_acc partial_wb_split partial_snp_acc partial_snp_split}]
+
+# The fold's own state leaves the partial sums from flops and reaches the snoop read request
+# of the outbound path, which keeps its 800 ps as a requester: 200 ps in the partial sums and
+# 500 ps in the outbound path.
+output_delay 2300 [ports output {fold_busy fold_busy_loc}]
+input_delay 300 [ports input {fold_busy fold_busy_loc}]
+
+# The snoop read announcement of the next cycle ends in a flop of the banks and takes the
+# fold's grant through the partial sums and the outbound path. After the 800 ps of the bank
+# request and the 700 ps of the arbiter, the 800 ps of the requester are split into 200 ps in
+# the partial sums for the fold's next busy, 250 ps in the outbound path and 150 ps in the
+# banks, with 100 ps of wire twice. The fold's next location depends only on a snoop of the
+# scheduler, so it leaves the partial sums by 1700 ps and has 450 ps in the outbound path.
+output_delay 600 [ports output {fold_next_busy}]
+input_delay 2000 [ports input {fold_next_busy}]
+output_delay 800 [ports output {fold_next_loc}]
+input_delay 1800 [ports input {fold_next_loc}]
+output_delay 250 [ports output {snp_next_req}]
+input_delay 2350 [ports input {snp_next_req}]
+
 # APB4 answers in the access phase, so a transfer is timed like a bank request: 800 ps in the
 # bridge, 100 ps of wire, 700 ps in the register file, 100 ps of wire and 800 ps in the bridge
 input_delay 900 [ports input {apb_fau_* apb_home_*}]
