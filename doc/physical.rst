@@ -303,7 +303,7 @@ Five more kinds of path pass a unit in the same cycle and had no budget for
 the unit in the middle. Their worst slack in ``make synth`` was between +1066
 and +1990 ps, and the module runs that hold their ports would fail setup on
 them. Two are cut by the RTL changes above. An ALU event no longer reaches the
-unwatch, whose run failed setup by 388.0 ps on that one path. The refusal of
+unwatch, which failed the synchronization unit's run by 388.0 ps. The refusal of
 the ALU's read, which the snoop, fold and victim requests reached through the
 outbound path and the banks, now leaves the banks from a flop. The others
 have splits of their own. They were set from the RTL of each part and from
@@ -333,11 +333,13 @@ partial sums to outbound   snoop of the scheduler through the fold's       1200,
                            next location and the announcement
 =========================  ==============================================  ================================
 
-The fold's state and the bank requests keep the 800 ps of a requester, and a
-grant keeps its 800 ps in the requester, which the announcement of the next
-snoop read splits among the partial sums, the outbound path and the banks.
-The ingress part of the free valid goes from 1200 to 1100 ps, because the
-stall reaches it.
+The fold's state reaches the snoop read request within the 800 ps that the
+outbound path has as a requester. After a fold grant, the 800 ps that a
+requester has for its grant are split among the partial sums, the outbound
+path and the banks for the announcement of the next snoop read. The ingress
+part of the free valid goes from 1200 to 1100 ps, because the stall reaches
+it.
+
 The lookup also reaches the flops of the store's own snoop hold, which sit
 outside the five module runs.
 

@@ -188,7 +188,7 @@ it completed, from the flow's reports.
 | `fau_agent` | 2 | finished | 11,783 cells, 2 macros, core 4,932 um2, 43.5% utilization; WC setup +434.5, WC hold +17.2, BC setup +674.0, BC hold +0.5 ps, TNS 0; 0 DRC violations, 0 unrouted nets. The first attempt, on the RTL before the agent's two-entry slices, failed setup by 362.2 ps after clock tree synthesis on `agent_store_fill_valid` and was stopped in global routing | yes |
 | `fau_ingress` | 1 | finished | 14,055 cells, 9 macros, core 8,940 um2, 43.2% utilization; WC setup +436.1, WC hold +73.1, BC setup +725.3, BC hold +1.6 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
 | `fau_regs` | 1 | finished | 20,711 cells, no macro, core 5,888 um2, 44.5% utilization; WC setup +362.9, WC hold +46.0, BC setup +658.7, BC hold +12.7 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
-| `fau_sync` | 2 | finished. The first attempt, under the port budgets before this release's splits, was stopped in detailed routing | 18,332 cells, 2 macros, core 10,710 um2, 40.6% utilization; WC setup -388.0 ps and BC setup -232.2 ps, each on one endpoint, WC hold +35.1, BC hold +7.3 ps; 0 DRC violations, 0 unrouted nets. The failing path is an ALU event (`alu_sync_evt`) through the unit into `sync_store_unwatch_valid` in the same cycle, which has no split of its own (Known issues) | no |
+| `fau_sync` | 2 | finished. The first attempt, under the port budgets before this release's splits, was stopped in detailed routing | 18,332 cells, 2 macros, core 10,710 um2, 40.6% utilization; WC setup -388.0 ps and BC setup -232.2 ps, each on one endpoint, WC hold +35.1, BC hold +7.3 ps; 0 DRC violations, 0 unrouted nets. The failing path was an ALU event (`alu_sync_evt`) through the unit into `sync_store_unwatch_valid` in the same cycle. The RTL no longer has that path, and the run has not been repeated on it (Known issues) | no |
 | `fau_egress` | 2 | detailed routing: the router of the second attempt was stopped by the machine running out of memory at 10% of its first pass, and its restart from the stored global routing had not finished when this release was made | after global routing 18,335 cells, 42.1% utilization of a 6,190 um2 core, worst setup slack +431.0 ps and worst hold slack +20.0 ps, no setup or hold violation, no hold buffer | not finished |
 
 The nine runs below were laid out before the current constraints, with 500 ps
@@ -254,14 +254,24 @@ requirements.
   release through the hit into the tags' way state (175 ps and 1,436 ps).
   The splits were checked against the worst path through every crossing pin
   of those ports in the full-size netlist before placement, and no module
-  run has been made under them. Other paths still pass a unit in the same
-  cycle with no budget for the unit in the middle: the fold adder's inputs through the
-  partial sums, the dirty, watch and pending queries through the tags, the
-  store's bank requests through the outbound path and the banks into the
-  banks' refusal of the ALU, the ALU's stall through the scheduler and an
-  ALU event through the synchronization unit. Each has at least 1,066 ps of
-  slack in `make synth` and needs a split of its own, and the module runs
-  that hold their ports will fail setup on them until then.
+  run has been made under them.
+- Five more kinds of path passed a unit in the same cycle with no budget for
+  the unit in the middle, each with at least 1,066 ps of slack in
+  `make synth`. An ALU event no longer reaches the synchronization unit's
+  unwatch, and the banks that refuse the ALU's read now leave the banks from
+  a flop, so no bank request reaches the ALU in its cycle. Neither change
+  alters what the block does in any cycle, because the tags keep a watched
+  bit that is set and unwatched in one cycle, and the banks' flop holds what
+  the ALU's own copy held. The figures of the top-level and store unit tests
+  are the same as before. The ALU's stall through the
+  scheduler, the dirty, watch and pending queries through the tags, the fold
+  adders' partials through the partial sums and the snoop read announcement
+  through the partial sums and the outbound path have splits of their own
+  (`doc/physical.rst`, Paths between units). Their end parts were taken from
+  the RTL, not measured. `make synth` and `make gates` were not run after
+  these changes, and no module run has been made on them, so neither the
+  removed unwatch path nor any of the new splits has been checked in a
+  layout run. The runs of `fau_sync` and then `fau_alu` come first.
 - `make pnr` is not clean on every module. Of its twelve runs, only
   `fau_ingress`, `fau_regs` and `fau_agent` have been laid out to the end
   under the current constraints, and all three are clean. The runs of the
@@ -291,8 +301,9 @@ requirements.
     `fau_regs` and `fau_agent` were run again (see Layout runs). `fau_sync`
     was started in the last release and had not finished. Its second
     attempt, under this release's port splits, routed with no DRC violation
-    and failed setup by 388.0 ps on one path that passes the unit in the
-    same cycle without a split of its own.
+    and failed setup by 388.0 ps on one path that passed the unit in the
+    same cycle, from an ALU event to the unwatch. That path has since been
+    taken out of the RTL, and a third attempt has not been made.
     `fau_egress` missed after two attempts: the first had not finished when
     the last release was made, and in the second the detailed router was
     killed when the machine ran out of memory. Its best figures are those
