@@ -14,7 +14,7 @@ limit=${MUTANT_TIMEOUT:-900}
 workers=${MUTANT_WORKERS:-$(nproc)}
 jobs=$(( $(nproc) / workers > 0 ? $(nproc) / workers : 1 ))
 optimize=${MUTANT_OPT:--O0}
-failure='^ERROR|^TEST FAILED|%Error|%Fatal|[Aa]ssertion failed|^[0-9]+ passed, [1-9]'
+failure='^ERROR|^FAIL |^TEST FAILED|%Error|%Fatal|[Aa]ssertion failed|^[0-9]+ passed, [1-9]'
 
 results=$build/results.tsv
 printf 'id\tresult\tseconds\n' > "$results"
