@@ -201,9 +201,11 @@ HOME_MUTANTS_OPEN :=
 HOME_MUTANTS_RUN   = $(filter-out $(HOME_MUTANTS_OPEN),$(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ {print $$1}' \
                        dv/mutants/home_mutants.tsv))
 
-# the FAU's table, then the home node's, each with its own results; both run even when the first fails
+# the FAU's table, then the home node's, each with its own results; both run even when the first
+# fails, and a passing log of make coverage that is newer than every source stands as a baseline
 mutants: mutant-equiv
 	status=0; \
+	export MUTANT_COVERAGE=$(abspath $(COV)); \
 	dv/mutants/run.sh $(BUILD)/mutants || status=1; \
 	echo "home rows left out as known issues: $(HOME_MUTANTS_OPEN)"; \
 	MUTANT_TABLE=$(CURDIR)/dv/mutants/home_mutants.tsv dv/mutants/run.sh $(BUILD)/mutants-home \

@@ -225,7 +225,12 @@ runs the row's test. The rows are deliberate test bugs, drawn by
 ``dv/mutants/draw.sh`` on random lines of the units, half of them in control
 logic. A mutant is killed only by a failing test, an assertion or the
 testbench's cycle watchdog. A build error or a wall-clock time-out is not a
-kill. Each row's test must pass on the unmutated design first. A row whose
+kill. Each row's test must pass on the unmutated design first. That run is
+skipped when ``make coverage`` left a passing log of the same list line that is
+newer than every file of ``rtl/``, ``dv/`` and the ``Makefile``, and the
+baseline line names that log. A mutated run is stopped at its first failure
+line (an error, a ``FAIL`` line of a unit testbench, an assertion or a failed
+count), which already decides the result. A row whose
 line has moved is applied where its old text now stands, and a row whose old
 text is gone is reported as such and leaves the table, with a new row drawn
 in its place.

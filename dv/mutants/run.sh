@@ -14,6 +14,7 @@ limit=${MUTANT_TIMEOUT:-900}
 workers=${MUTANT_WORKERS:-$(nproc)}
 jobs=$(( $(nproc) / workers > 0 ? $(nproc) / workers : 1 ))
 optimize=${MUTANT_OPT:--O0}
+coverage=${MUTANT_COVERAGE:-}
 failure='^ERROR|^FAIL |^TEST FAILED|%Error|%Fatal|[Aa]ssertion failed|^[0-9]+ passed, [1-9]'
 
 results=$build/results.tsv
@@ -57,6 +58,36 @@ build_sim() {
   fi
   make -C "$work" BUILD="$work/build" JOBS="$jobs" SIM_OPT="$optimize" "$target" > "$work/build.log" 2>&1 || return 1
   echo "$target"
+}
+
+# the log of the same list line from make coverage, echoed when it passed and is newer than every
+# source, so that CI does not run an unmutated test twice
+coverage_log() {
+  local test=$1 file=$2 list logs name seed log
+  [[ -n $coverage ]] || return 1
+  if [[ $test == dv/unit/home_* ]]; then
+    list=$root/dv/tests/cases/${test#dv/unit/}.list
+    logs=$coverage/home/unit/${test#dv/unit/home_}/logs
+    name=""
+  elif [[ $test == dv/unit/* ]]; then
+    list=$root/dv/tests/cases/${test#dv/unit/}.list
+    logs=$coverage/unit/${test#dv/unit/}/logs
+    name=""
+  elif [[ $file == rtl/fau_home_* ]]; then
+    list=$root/dv/tests/cases/home.list
+    logs=$coverage/home/tb/logs
+    name=$test
+  else
+    list=$root/dv/tests/cases/top.list
+    logs=$coverage/tb/logs
+    name=$test
+  fi
+  read -r name seed _ < <(awk -v t="$name" 't == "" || $1 == t {print; exit}' "$list")
+  log=$logs/${name}_${seed:-}.log
+  [[ -n ${seed:-} && -f $log ]] || return 1
+  [[ -z $(find "$root/rtl" "$root/dv" "$root/Makefile" -newer "$log" -print -quit) ]] || return 1
+  grep -qE '^(TEST PASSED|[1-9][0-9]* passed, 0 failed)$' "$log" && ! grep -qE "$failure" "$log" || return 1
+  echo "$log"
 }
 
 # run the test, echo passed, failed, timeout, no-test or exit-N
@@ -141,7 +172,7 @@ for test in $tests; do
 done
 
 run_base() {
-  local work=$build/base_$1 sim test block_file
+  local work=$build/base_$1 sim test block_file log
   shift
   prepare "$work" "" "" "" ""
   sim=$(build_sim "$work" "$1" "$2") || sim=""
@@ -151,6 +182,8 @@ run_base() {
     shift 2
     if [[ -z $sim ]]; then
       printf '%s\tbuild-error\n' "$test" > "$build/base_${test//\//_}.result"
+    elif log=$(coverage_log "$test" "$block_file"); then
+      printf '%s\tpassed\t%s\n' "$test" "${log#"$root"/}" > "$build/base_${test//\//_}.result"
     else
       printf '%s\t%s\n' "$test" "$(run_test "$work" "$test" "$sim" "$block_file" "${test//\//_}")" \
         > "$build/base_${test//\//_}.result" &
@@ -168,8 +201,9 @@ for bench in "${!bench_tests[@]}"; do
 done
 wait
 for test in $tests; do
-  baseline[$test]=$(cut -f2 "$build/base_${test//\//_}.result")
-  echo "baseline $test: ${baseline[$test]}"
+  IFS=$'\t' read -r _ result log < "$build/base_${test//\//_}.result"
+  baseline[$test]=$result
+  echo "baseline $test: $result${log:+ in $log}"
 done
 
 # mutants, a few at a time
