@@ -35,10 +35,17 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
 # the mutant builds compile at -O0, because their one short test each costs less than the
-# optimization of a whole model
+# optimization of a whole model. The level applies to the evaluation code and the runtime, and
+# the start-up code keeps Verilator's default of no optimization, because it runs once.
 SIM_OPT    ?= -O1
-VFLAGS     := --timing --assert -Wno-fatal -Irtl -CFLAGS $(SIM_OPT) --timescale 1ns/1ps \
-              --x-assign unique --x-initial unique $(DEFINES) -j $(JOBS)
+VFLAGS     := --timing --assert -Wno-fatal -Irtl --timescale 1ns/1ps --x-assign unique --x-initial unique \
+              $(DEFINES) -j $(JOBS)
+sim_opt     = -MAKEFLAGS "OPT_FAST=$(1) OPT_GLOBAL=$(1)"
+
+# the sync unit's testbench inlines its cycle task at every call into one coroutine of about
+# 16 MB of C++, which gcc takes minutes to optimize, longer than the unit's list runs at -O0
+UNIT_OPT_sync := -O0
+unit_opt       = $(call sim_opt,$(or $(UNIT_OPT_$(1)),$(SIM_OPT)))
 
 .PHONY: lint-home elab-home test-home synth-home pnr-home
 .PHONY: all lint elab test test-top test-unit reduced model synth pnr gates mutants mutant-equiv formal clean
@@ -56,7 +63,7 @@ elab: elab-home
 
 $(BUILD)/tb/Vfau_tb: $(RTL_FILES) $(CHK_FILES) $(TB_FILES)
 	mkdir -p $(BUILD)/tb
-	$(VERILATOR) --binary $(VFLAGS) --top-module fau_tb --Mdir $(BUILD)/tb -o Vfau_tb \
+	$(VERILATOR) --binary $(VFLAGS) $(call sim_opt,$(SIM_OPT)) --top-module fau_tb --Mdir $(BUILD)/tb -o Vfau_tb \
 	  -f rtl/fau.f -f dv/tb/tb.f $(CHK_FILES) > $(BUILD)/tb/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/tb/build.log; exit 1; }
 
@@ -67,7 +74,8 @@ UNIT_TOP_sync  := tb_fau_sync
 
 $(BUILD)/unit/%/Vunit: $(RTL_FILES) $(CHK_FILES) $(wildcard dv/unit/*/*)
 	mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) --binary $(VFLAGS) --top-module $(UNIT_TOP_$*) -Idv/unit/$* --Mdir $(BUILD)/unit/$* \
+	$(VERILATOR) --binary $(VFLAGS) $(call unit_opt,$*) --top-module $(UNIT_TOP_$*) -Idv/unit/$* \
+	  --Mdir $(BUILD)/unit/$* \
 	  -o Vunit -f dv/unit/$*/$*.f > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 
@@ -123,20 +131,20 @@ elab-home:
 
 $(BUILD)/home/tb/Vfau_home_tb: $(HOME_RTL_FILES) $(HOME_CHK_FILES) $(HOME_TB_FILES)
 	mkdir -p $(BUILD)/home/tb
-	$(VERILATOR) --binary $(VFLAGS) --top-module fau_home_tb --Mdir $(BUILD)/home/tb -o Vfau_home_tb \
+	$(VERILATOR) --binary $(VFLAGS) $(call sim_opt,$(SIM_OPT)) --top-module fau_home_tb --Mdir $(BUILD)/home/tb -o Vfau_home_tb \
 	  $(HOME_RTL_FILES) -f dv/home/tb.f $(HOME_CHK_FILES) > $(BUILD)/home/tb/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/home/tb/build.log; exit 1; }
 
 $(BUILD)/home/plug/Vfau_home_fau_tb: $(PLUG_RTL_FILES) $(CHK_FILES) $(HOME_CHK_FILES) $(HOME_TB_FILES) $(TB_FILES) \
                                     $(wildcard dv/home/plug/*)
 	mkdir -p $(BUILD)/home/plug
-	$(VERILATOR) --binary $(VFLAGS) --top-module fau_home_fau_tb --Mdir $(BUILD)/home/plug -o Vfau_home_fau_tb \
+	$(VERILATOR) --binary $(VFLAGS) $(call sim_opt,$(SIM_OPT)) --top-module fau_home_fau_tb --Mdir $(BUILD)/home/plug -o Vfau_home_fau_tb \
 	  $(PLUG_RTL_FILES) -f dv/home/fau_tb.f $(CHK_FILES) $(HOME_CHK_FILES) > $(BUILD)/home/plug/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/home/plug/build.log; exit 1; }
 
 $(BUILD)/home/unit/%/Vunit: $(HOME_RTL_FILES) $(HOME_CHK_FILES) $(wildcard dv/unit/home_*/*)
 	mkdir -p $(BUILD)/home/unit/$*
-	$(VERILATOR) --binary $(VFLAGS) --top-module $(HOME_UNIT_TOP_$*) -Idv/unit/home_$* --Mdir $(BUILD)/home/unit/$* \
+	$(VERILATOR) --binary $(VFLAGS) $(call sim_opt,$(SIM_OPT)) --top-module $(HOME_UNIT_TOP_$*) -Idv/unit/home_$* --Mdir $(BUILD)/home/unit/$* \
 	  -o Vunit -f dv/unit/home_$*/home_$*.f > $(BUILD)/home/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/home/unit/$*/build.log; exit 1; }
 
@@ -238,13 +246,14 @@ COV_VFLAGS := $(filter-out -j $(JOBS),$(VFLAGS)) -j $(COV_JOBS) --coverage-line 
 
 $(COV)/tb/Vfau_tb: $(RTL_FILES) $(CHK_FILES) $(TB_FILES) dv/coverage.vlt
 	mkdir -p $(COV)/tb
-	$(VERILATOR) --binary $(COV_VFLAGS) --top-module fau_tb --Mdir $(COV)/tb -o Vfau_tb \
+	$(VERILATOR) --binary $(COV_VFLAGS) $(call sim_opt,$(SIM_OPT)) --top-module fau_tb --Mdir $(COV)/tb -o Vfau_tb \
 	  -f rtl/fau.f -f dv/tb/tb.f $(CHK_FILES) > $(COV)/tb/build.log 2>&1 \
 	  || { tail -40 $(COV)/tb/build.log; exit 1; }
 
 $(COV)/unit/%/Vunit: $(RTL_FILES) $(CHK_FILES) $(wildcard dv/unit/*/*) dv/coverage.vlt
 	mkdir -p $(COV)/unit/$*
-	$(VERILATOR) --binary $(COV_VFLAGS) --top-module $(UNIT_TOP_$*) -Idv/unit/$* --Mdir $(COV)/unit/$* \
+	$(VERILATOR) --binary $(COV_VFLAGS) $(call unit_opt,$*) --top-module $(UNIT_TOP_$*) -Idv/unit/$* \
+	  --Mdir $(COV)/unit/$* \
 	  -o Vunit -f dv/unit/$*/$*.f > $(COV)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(COV)/unit/$*/build.log; exit 1; }
 
@@ -255,13 +264,13 @@ HOME_COV_VFLAGS := $(COV_VFLAGS) --output-split-cfuncs 1000
 # the home node's cover points are bound from dv/home into its top-level build
 $(COV)/home/tb/Vfau_home_tb: $(HOME_RTL_FILES) $(HOME_CHK_FILES) $(HOME_TB_FILES) dv/coverage.vlt
 	mkdir -p $(COV)/home/tb
-	$(VERILATOR) --binary $(HOME_COV_VFLAGS) --top-module fau_home_tb --Mdir $(COV)/home/tb -o Vfau_home_tb \
+	$(VERILATOR) --binary $(HOME_COV_VFLAGS) $(call sim_opt,$(SIM_OPT)) --top-module fau_home_tb --Mdir $(COV)/home/tb -o Vfau_home_tb \
 	  $(HOME_RTL_FILES) -f dv/home/tb.f $(HOME_CHK_FILES) dv/home/fau_home_cover.sv \
 	  > $(COV)/home/tb/build.log 2>&1 || { tail -40 $(COV)/home/tb/build.log; exit 1; }
 
 $(COV)/home/unit/%/Vunit: $(HOME_RTL_FILES) $(HOME_CHK_FILES) $(wildcard dv/unit/home_*/*) dv/coverage.vlt
 	mkdir -p $(COV)/home/unit/$*
-	$(VERILATOR) --binary $(HOME_COV_VFLAGS) --top-module $(HOME_UNIT_TOP_$*) -Idv/unit/home_$* --Mdir $(COV)/home/unit/$* \
+	$(VERILATOR) --binary $(HOME_COV_VFLAGS) $(call sim_opt,$(SIM_OPT)) --top-module $(HOME_UNIT_TOP_$*) -Idv/unit/home_$* --Mdir $(COV)/home/unit/$* \
 	  -o Vunit -f dv/unit/home_$*/home_$*.f > $(COV)/home/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(COV)/home/unit/$*/build.log; exit 1; }
 
@@ -269,7 +278,7 @@ $(COV)/home/unit/%/Vunit: $(HOME_RTL_FILES) $(HOME_CHK_FILES) $(wildcard dv/unit
 $(COV)/home/plug/Vfau_home_fau_tb: $(PLUG_RTL_FILES) $(CHK_FILES) $(HOME_CHK_FILES) $(HOME_TB_FILES) $(TB_FILES) \
                                   $(wildcard dv/home/plug/*) dv/coverage.vlt
 	mkdir -p $(COV)/home/plug
-	$(VERILATOR) --binary $(HOME_COV_VFLAGS) --top-module fau_home_fau_tb --Mdir $(COV)/home/plug -o Vfau_home_fau_tb \
+	$(VERILATOR) --binary $(HOME_COV_VFLAGS) $(call sim_opt,$(SIM_OPT)) --top-module fau_home_fau_tb --Mdir $(COV)/home/plug -o Vfau_home_fau_tb \
 	  $(PLUG_RTL_FILES) -f dv/home/fau_tb.f $(CHK_FILES) $(HOME_CHK_FILES) dv/home/fau_home_cover.sv \
 	  > $(COV)/home/plug/build.log 2>&1 || { tail -40 $(COV)/home/plug/build.log; exit 1; }
 

@@ -73,13 +73,26 @@ its first failure line, and `make formal` runs one proof per two cores
 (`FORMAL_JOBS`). Where ccache is installed the simulators' C++ is compiled
 through it.
 
+The other builds compile the model's evaluation code and Verilator's runtime
+at `-O1` (`SIM_OPT`) and leave the start-up code (constructors, initial and
+settle code, the registration of cover points) at Verilator's default of no
+optimization, because it runs once. The sync unit is built at `-O0`
+(`UNIT_OPT_sync`). Its testbench compiles to one coroutine of about 16 MB of
+C++, which took 341 s of CPU time to build at `-O1` with coverage against
+113 s at `-O0`, while its three tests took 10 s and 94 s. The tests print the
+same lines and write the same coverage files on both builds.
+
 `.ci/run` installs ccache, runs `lint` and `elab`, and then `coverage`,
 `mutants`, `formal` and `reduced` one after another, each on every core.
 `make coverage` runs every list of `make test` on the coverage builds, which
 keep the assertions on, with the same pass criteria and summary line, so it
 stands as the test run of CI and each list runs once. The performance
 figures are counted in cycles and are the same on both builds. `make test`
-runs the same lists on the plain builds.
+runs the same lists on the plain builds. `make mutants` takes the unmutated
+run of a row's test from the passing log of `make coverage` for the same list
+line when that log is newer than every file of `rtl/`, `dv/` and the
+`Makefile`, so in CI each unmutated test runs once, and otherwise runs it
+itself.
 
 ```
 make lint elab coverage mutants formal reduced
@@ -94,9 +107,30 @@ and 66 minutes 25 seconds of wall time: `coverage` 22 minutes, `mutants` 36,
 `formal` 3, `reduced` 4, and `lint` with `elab` about 2. It passed. The
 seeds of `dv/tests/cases/home_fau_known.list` were changed after it to those
 that miss on this release, which `make coverage` reports without counting.
-The equivalence proofs of `make mutants` run one at a time, M08's alone for
-about 10 minutes, so two cores are estimated to need about 100 minutes,
-which has not been measured.
+That run was made before the optimization levels, the sync unit's level, the
+mutant baselines from `make coverage` and the stop at a unit testbench's
+`FAIL` line described above.
+
+Those changes were measured on their own parts, on the same eight-core
+machine while other jobs kept its load average between 25 and 40, so every
+figure carries that contention. CPU time is user plus system, from
+`/usr/bin/time` or from the CPU line that Verilator prints at the end of a
+test. The whole `.ci/run` has not been measured again.
+
+| part | measured with | before | after |
+|------|---------------|--------|-------|
+| coverage build of the top-level testbench | `make coverage` | 216.5 s | 190.4 s |
+| coverage build of the home node's top-level testbench | `make coverage` | 457.7 s | not measured |
+| coverage build and list of the sync unit | `make coverage` | 341.2 s and 9.7 s | 113.2 s and 94.4 s |
+| unmutated runs of the rows' tests, 8 of the FAU and 10 of the home node | `make mutants` | 162 s | none after `make coverage` |
+| M20 and M30 of `dv/mutants/mutants.tsv`, build and test, wall time | `make mutants` | wall-clock time-out after 900 s (not a kill) and 543 s | killed after 106 s and 101 s |
+| FAU rows with two workers, baselines included | `make mutants` | 1,191 s (34 minutes) | not measured |
+
+`make mutant-equiv` took 861.6 s of CPU time (829.3 s user, 32.3 s system),
+651 s of it in the proof of M08 of `dv/mutants/home_mutants.tsv`. That proof
+spends 378 s in Yosys reading and preparing the four copies of the line table
+in its harness, 124 s building the solver's model and about 150 s in bounded
+model checking. The proofs were not changed.
 
 | target      | what it does                                                     |
 |-------------|------------------------------------------------------------------|
