@@ -36,7 +36,7 @@ endif
 
 # the mutant builds compile at -O0, because their one short test each costs less than the
 # optimization of a whole model. The level applies to the evaluation code and the runtime, and
-# the start-up code keeps Verilator's default of no optimization, because it runs once.
+# the code that Verilator marks as slow keeps its default of no optimization.
 SIM_OPT    ?= -O1
 VFLAGS     := --timing --assert -Wno-fatal -Irtl --timescale 1ns/1ps --x-assign unique --x-initial unique \
               $(DEFINES) -j $(JOBS)

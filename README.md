@@ -74,13 +74,15 @@ its first failure line, and `make formal` runs one proof per two cores
 through it.
 
 The other builds compile the model's evaluation code and Verilator's runtime
-at `-O1` (`SIM_OPT`) and leave the start-up code (constructors, initial and
-settle code, the registration of cover points) at Verilator's default of no
-optimization, because it runs once. The sync unit is built at `-O0`
+at `-O1` (`SIM_OPT`) and leave the code that Verilator marks as slow
+(constructors, initial and settle code, the registration of cover points) at
+its default of no optimization, which shortens the builds. Four top-level
+tests printed the same lines and wrote the same coverage files as before, and
+ran about 1.5% slower (table below). The sync unit is built at `-O0`
 (`UNIT_OPT_sync`). Its testbench compiles to one coroutine of about 16 MB of
 C++, which took 341 s of CPU time to build at `-O1` with coverage against
-113 s at `-O0`, while its three tests took 10 s and 94 s. The tests print the
-same lines and write the same coverage files on both builds.
+113 s at `-O0`, while its three tests took 10 s and 94 s. Its tests too print
+the same lines and write the same coverage files on both builds.
 
 `.ci/run` installs ccache, runs `lint` and `elab`, and then `coverage`,
 `mutants`, `formal` and `reduced` one after another, each on every core.
@@ -120,6 +122,7 @@ test. The whole `.ci/run` has not been measured again.
 | part | measured with | before | after |
 |------|---------------|--------|-------|
 | coverage build of the top-level testbench | `make coverage` | 216.5 s | 190.4 s |
+| four top-level tests on that build, both builds side by side, twice | `make coverage` | 8.39 s and 7.99 s | 8.48 s and 8.15 s |
 | coverage build of the home node's top-level testbench | `make coverage` | 457.7 s | not measured |
 | coverage build and list of the sync unit | `make coverage` | 341.2 s and 9.7 s | 113.2 s and 94.4 s |
 | unmutated runs of the rows' tests, 8 of the FAU and 10 of the home node | `make mutants` | 162 s | none after `make coverage` |
