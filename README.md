@@ -123,7 +123,8 @@ test. The whole `.ci/run` has not been measured again.
 |------|---------------|--------|-------|
 | coverage build of the top-level testbench | `make coverage` | 216.5 s | 190.4 s |
 | four top-level tests on that build, both builds side by side, twice | `make coverage` | 8.39 s and 7.99 s | 8.48 s and 8.15 s |
-| coverage build of the home node's top-level testbench | `make coverage` | 457.7 s | not measured |
+| coverage build of the home node's top-level testbench | `make coverage` | 457.7 s | 346.2 s |
+| four home node tests on that build, both builds side by side | `make coverage` | 21.3 s | 20.8 s |
 | coverage build and list of the sync unit | `make coverage` | 341.2 s and 9.7 s | 113.2 s and 94.4 s |
 | unmutated runs of the rows' tests, 8 of the FAU and 10 of the home node | `make mutants` | 162 s | none after `make coverage` |
 | M20 and M30 of `dv/mutants/mutants.tsv`, build and test, wall time | `make mutants` | wall-clock time-out after 900 s (not a kill) and 543 s | killed after 106 s and 101 s |
