@@ -43,9 +43,11 @@ VFLAGS     := --timing --assert -Wno-fatal -Irtl --timescale 1ns/1ps --x-assign 
 sim_opt     = -MAKEFLAGS "OPT_FAST=$(1) OPT_GLOBAL=$(1)"
 
 # the sync unit's testbench inlines its cycle task at every call into one coroutine of about
-# 16 MB of C++, which gcc takes minutes to optimize, longer than the unit's list runs at -O0
-UNIT_OPT_sync := -O0
-unit_opt       = $(call sim_opt,$(or $(UNIT_OPT_$(1)),$(SIM_OPT)))
+# 16 MB of C++, which gcc takes minutes to optimize, longer than the unit's list runs at -O0,
+# and the snoop filter's list is as short against its build
+UNIT_OPT_sync    := -O0
+UNIT_OPT_home_sf := -O0
+unit_opt          = $(call sim_opt,$(or $(UNIT_OPT_$(1)),$(SIM_OPT)))
 
 .PHONY: lint-home elab-home test-home synth-home pnr-home
 .PHONY: all lint elab test test-top test-unit reduced model synth pnr gates mutants mutant-equiv formal clean
@@ -144,7 +146,7 @@ $(BUILD)/home/plug/Vfau_home_fau_tb: $(PLUG_RTL_FILES) $(CHK_FILES) $(HOME_CHK_F
 
 $(BUILD)/home/unit/%/Vunit: $(HOME_RTL_FILES) $(HOME_CHK_FILES) $(wildcard dv/unit/home_*/*)
 	mkdir -p $(BUILD)/home/unit/$*
-	$(VERILATOR) --binary $(VFLAGS) $(call sim_opt,$(SIM_OPT)) --top-module $(HOME_UNIT_TOP_$*) -Idv/unit/home_$* --Mdir $(BUILD)/home/unit/$* \
+	$(VERILATOR) --binary $(VFLAGS) $(call unit_opt,home_$*) --top-module $(HOME_UNIT_TOP_$*) -Idv/unit/home_$* --Mdir $(BUILD)/home/unit/$* \
 	  -o Vunit -f dv/unit/home_$*/home_$*.f > $(BUILD)/home/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/home/unit/$*/build.log; exit 1; }
 
@@ -270,7 +272,7 @@ $(COV)/home/tb/Vfau_home_tb: $(HOME_RTL_FILES) $(HOME_CHK_FILES) $(HOME_TB_FILES
 
 $(COV)/home/unit/%/Vunit: $(HOME_RTL_FILES) $(HOME_CHK_FILES) $(wildcard dv/unit/home_*/*) dv/coverage.vlt
 	mkdir -p $(COV)/home/unit/$*
-	$(VERILATOR) --binary $(HOME_COV_VFLAGS) $(call sim_opt,$(SIM_OPT)) --top-module $(HOME_UNIT_TOP_$*) -Idv/unit/home_$* --Mdir $(COV)/home/unit/$* \
+	$(VERILATOR) --binary $(HOME_COV_VFLAGS) $(call unit_opt,home_$*) --top-module $(HOME_UNIT_TOP_$*) -Idv/unit/home_$* --Mdir $(COV)/home/unit/$* \
 	  -o Vunit -f dv/unit/home_$*/home_$*.f > $(COV)/home/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(COV)/home/unit/$*/build.log; exit 1; }
 

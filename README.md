@@ -78,11 +78,11 @@ at `-O1` (`SIM_OPT`) and leave the code that Verilator marks as slow
 (constructors, initial and settle code, the registration of cover points) at
 its default of no optimization, which shortens the builds. Four top-level
 tests printed the same lines and wrote the same coverage files as before, and
-ran about 1.5% slower (table below). The sync unit is built at `-O0`
-(`UNIT_OPT_sync`). Its testbench compiles to one coroutine of about 16 MB of
-C++, which took 341 s of CPU time to build at `-O1` with coverage against
-113 s at `-O0`, while its three tests took 10 s and 94 s. Its tests too print
-the same lines and write the same coverage files on both builds.
+ran about 1.5% slower (table below). The sync unit and the snoop filter's
+unit testbench are built at `-O0` (`UNIT_OPT_sync`, `UNIT_OPT_home_sf`),
+because their lists take less time at `-O0` than their optimization. The sync
+unit's testbench compiles to one coroutine of about 16 MB of C++. Their tests
+print the same lines and write the same coverage files on both builds.
 
 `.ci/run` installs ccache, runs `lint` and `elab`, and then `coverage`,
 `mutants`, `formal` and `reduced` one after another, each on every core.
@@ -126,6 +126,8 @@ test. The whole `.ci/run` has not been measured again.
 | coverage build of the home node's top-level testbench | `make coverage` | 457.7 s | 346.2 s |
 | four home node tests on that build, both builds side by side | `make coverage` | 21.3 s | 20.8 s |
 | coverage build and list of the sync unit | `make coverage` | 341.2 s and 9.7 s | 113.2 s and 94.4 s |
+| coverage build and list of the snoop filter's unit testbench | `make coverage` | 302.3 s and 2.3 s | 78.9 s and 16.9 s |
+| `make coverage` whole, 217 passed, coverage figures as in Results | `make coverage` | 2,745 s (45.7 core-minutes) | not measured |
 | unmutated runs of the rows' tests, 8 of the FAU and 10 of the home node | `make mutants` | 162 s | none after `make coverage` |
 | M20 and M30 of `dv/mutants/mutants.tsv`, build and test, wall time | `make mutants` | wall-clock time-out after 900 s (not a kill) and 543 s | killed after 106 s and 101 s |
 | FAU rows with two workers, baselines included | `make mutants` | 1,191 s (34 minutes) | not measured |
