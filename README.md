@@ -109,9 +109,9 @@ and 66 minutes 25 seconds of wall time: `coverage` 22 minutes, `mutants` 36,
 `formal` 3, `reduced` 4, and `lint` with `elab` about 2. It passed. The
 seeds of `dv/tests/cases/home_fau_known.list` were changed after it to those
 that miss on this release, which `make coverage` reports without counting.
-That run was made before the optimization levels, the sync unit's level, the
-mutant baselines from `make coverage` and the stop at a unit testbench's
-`FAIL` line described above.
+That run was made before the optimization levels, the levels of the two unit
+testbenches, the mutant baselines from `make coverage` and the stop at a unit
+testbench's `FAIL` line described above.
 
 Those changes were measured on their own parts, on the same eight-core
 machine while other jobs kept its load average between 25 and 40, so every
