@@ -475,7 +475,8 @@ those of ``dv/tests/cases/home.list`` unless named otherwise.
        removes R, and R's data never reaches memory.
      - The transaction goes on waiting for the requester's header. A header
        of another agent for the line is not held during the wait and is
-       dropped at once, as it would find no owner after the update.
+       dropped as soon as the release and error ports allow, as it would
+       find no owner after the update.
      - reset_overlap_other_wb, reset_wb_after_ack, reset_wb_queued, and the
        message model ``fau_home_node`` with the header queue and stage
    * - HREV-3

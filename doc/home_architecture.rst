@@ -68,8 +68,8 @@ Signal                        Cut
 ============================  ===========================================
 agent channel readies         ingress flops and ``home_ready`` only
 ``data_ingress_wbuf_free``    counted from the write buffer's slot flops
-``table_data_wb_ready``       high while the table's header stage is
-                              empty
+``table_data_wb_ready``       a flop of its own, high while the table's
+                              header stage is empty
 ``data_table_wb``             two-entry header queue in the data path
 ``ingress_data_wb``           beats come from the ingress FIFO and hold
 ``home_agent_fill_valid``     agent ready registered per fill slot from
@@ -139,6 +139,21 @@ whose line became active after the victim was chosen. Each port registers the
 compare and patches it with the entry allocated in the previous cycle. Besides
 the match vector it gives whether any entry matched, without decoding the
 allocated entry's index, for the allocation decision and the request ready.
+
+A write-back header is judged in the header stage in the cycle after it
+enters, and again in every cycle it stays there. Each entry answers whether it
+joins the header (a write-back of the recorded owner), keeps it (the
+requester's own write-back) or holds it (the entry has no recorded result yet,
+or its collection has ended and the header waits for the next transaction of
+the line). Because at most one active entry has the line, the entry that joins
+or keeps the header writes it into its record on its own answer, and the
+stage's combined decision only empties the stage. A header that no entry takes
+or holds is dropped and its slot is released. A drop waits while a transaction
+wants the release port or, if the drop is logged as ``WB_OWNER``, the error
+port, or while a CompAck error is logged. The grants of those ports to the
+entries therefore never depend on the judgement of the header. A header whose
+line is not active takes a write-back pool entry. A header takes no extra
+cycle through the table.
 
 The line table is split into these modules.
 
@@ -264,8 +279,9 @@ Four rules keep that state in place until the header has been judged:
   Without the wait the update would remove the requester first, and the
   header would find no owner and be dropped. A header of another agent for
   the same line that reaches the header stage during the wait is not held
-  there, because the awaited header can be queued behind it. It is dropped at
-  once, since it would find no owner after the update either.
+  there, because the awaited header can be queued behind it. It is dropped as
+  soon as the release and error ports allow, since it would find no owner
+  after the update either.
 
 Snoop filter pipeline
 ---------------------

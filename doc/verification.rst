@@ -1111,8 +1111,9 @@ Point                                 Module                          Reached wh
 ``reset_requester_late_compack``      ``fau_home_cover``              a CompAck arrives for a requester that    reset_ack_queued and 1 more
                                                                       was already reset
 ``reset_requester_other_wb``          ``fau_home_cover``              another agent's write-back of the line    reset_overlap_other_wb
-                                                                      is dropped while the entry waits for its
-                                                                      reset requester's write-back
+                                                                      is judged and not kept while the entry
+                                                                      waits for its reset requester's
+                                                                      write-back
 ``reset_compack_queued``              ``fau_home_ingress_cover``      a CompAck whose agent reset while it      reset_ack_queued and 1 more
                                                                       waited in ingress goes to the line table
 ``reset_half_wb_dropped``             ``fau_home_ingress_cover``      beat 0 of a write-back is held in         reset_half_wb

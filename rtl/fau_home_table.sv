@@ -162,7 +162,6 @@ module fau_home_table
   logic            [         LTE-1:0]                  wb_hold;
   logic                                                wb_drop;
   logic                                                wb_err;
-  logic                                                wb_take;
 
   // victim search
   logic                                                vic0_valid;
@@ -309,7 +308,8 @@ module fau_home_table
       .wb_drop                (wb_drop),
       .wb_err                 (wb_err),
       .wb_go                  (wb_go),
-      .wb_take                (wb_take),
+      .release_pending        (release_want != '0),
+      .err_pending            (err_want != '0),
       .ingress_agent_ready    (ingress_agent_ready),
       .ingress_sweep_mask     (ingress_sweep_mask)
   );
@@ -649,7 +649,6 @@ module fau_home_table
         .release_gnt(release_gnt[i]),
         .wb_match(wb1_valid_q && wb_match[i]),
         .wb_hdr(wb1_q),
-        .wb_take(wb_take),
         .wb_join(wb_join[i]),
         .wb_keep(wb_keep[i]),
         .wb_hold(wb_hold[i]),

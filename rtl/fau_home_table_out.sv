@@ -122,9 +122,7 @@ module fau_home_table_out
   logic        [        LTE-1:0][HOME_LTE_W-1:0] copy_data;
   logic                                          update_valid;
   update_cmd_t                                   update_out;
-  logic        [        LTE-1:0]                 release_arb;
   logic        [        LTE-1:0]                 err_arb;
-  logic                                          release_entry;
   logic                                          err_entry_go;
   logic                                          release_valid_q;
   logic        [HOME_WBUF_W-1:0]                 release_slot_q;
@@ -301,19 +299,16 @@ module fau_home_table_out
   end
   assign table_sf_sweep_mask = ingress_sweep_mask & sweep_seen_q & ~sweep_held_q;
 
-  // slot releases: a refused write-back header goes first
-  assign release_entry = !wb_drop;
-
+  // slot releases, of which a refused write-back header comes only with no entry release
   fau_home_table_arb #(
       .N(LTE)
   ) u_release_arb (
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (release_want),
-      .advance(release_entry),
-      .gnt    (release_arb)
+      .advance(1'b1),
+      .gnt    (release_gnt)
   );
-  assign release_gnt = release_entry ? release_arb : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -322,14 +317,15 @@ module fau_home_table_out
     end else begin
       release_valid_q <= wb_drop || (release_want != '0);
       if (wb_drop) release_slot_q <= wb1_q.slot;
-      else if (release_want != '0) release_slot_q <= release_slot[home_lte_index(release_arb)];
+      else if (release_want != '0) release_slot_q <= release_slot[home_lte_index(release_gnt)];
     end
   end
   assign table_data_release_valid = release_valid_q;
   assign table_data_release_slot = release_slot_q;
 
   // errors: CompAck, then write-back header, then transactions
-  assign err_entry_go = !ack_err && !wb_err;
+  // a header error comes only with no entry error, so the entries wait only for a CompAck error
+  assign err_entry_go = !ack_err;
 
   fau_home_table_arb #(
       .N(LTE)

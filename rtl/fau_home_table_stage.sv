@@ -55,7 +55,8 @@ module fau_home_table_stage
     output logic                        wb_drop,
     output logic                        wb_err,
     output logic                        wb_go,
-    output logic                        wb_take,
+    input  logic                        release_pending,
+    input  logic                        err_pending,
 
     // agent state
     input logic [HOME_AGENTS-1:0] ingress_agent_ready,
@@ -70,6 +71,10 @@ module fau_home_table_stage
   logic ack1_gone_q;
   logic wb_matched;
   logic wb_joined;
+  logic wb_logged;
+  logic wb_drop_free;
+  logic wb_load;
+  logic wb1_free_q;
 
   // search ports
   fau_home_table_cam u_req_cam (
@@ -175,24 +180,32 @@ module fau_home_table_stage
   // write-back header stage
   assign wb_matched = wb1_valid_q && wb_found;
   assign wb_joined = (wb_join != '0) || (wb_keep != '0);
-  assign wb_drop = wb_matched && (wb_hold == '0) && !wb_joined && !ack_err;
-  assign wb_err = wb_drop && ingress_agent_ready[wb1_q.agent] && !ingress_sweep_mask[wb1_q.agent];
-  assign wb_go = (wb_matched && (wb_hold == '0) && (wb_joined || !ack_err)) || alloc_wb;
-  assign wb_take = wb1_valid_q && wb_go;
-  // the header ready is a flop, because the judgement above is too late to reach the data path
-  assign table_data_wb_ready = run_q && !wb1_valid_q;
+  assign wb_logged = ingress_agent_ready[wb1_q.agent] && !ingress_sweep_mask[wb1_q.agent];
+
+  // A dropped header waits while a transaction wants the release port, or the error port when
+  // the drop is logged, so that the grants to the entries never wait for the judgement.
+  assign wb_drop_free = !ack_err && !release_pending && !(wb_logged && err_pending);
+  assign wb_drop = wb_matched && (wb_hold == '0) && !wb_joined && wb_drop_free;
+  assign wb_err = wb_drop && wb_logged;
+  assign wb_go = (wb_matched && (wb_hold == '0) && (wb_joined || wb_drop_free)) || alloc_wb;
+  // The header ready comes from a flop of its own, the inverse of the stage's valid, because
+  // the judgement above is too late to reach the data path and the valid reaches every entry.
+  assign wb_load = data_table_wb_valid && table_data_wb_ready;
+  assign table_data_wb_ready = run_q && wb1_free_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb1_valid_q <= 1'b0;
+      wb1_free_q  <= 1'b1;
       wb1_q       <= '0;
     end else begin
-      if (data_table_wb_valid && table_data_wb_ready) begin
+      if (wb_load) begin
         wb1_valid_q <= 1'b1;
         wb1_q       <= data_table_wb;
       end else if (wb_go) begin
         wb1_valid_q <= 1'b0;
       end
+      wb1_free_q <= !wb_load && (!wb1_valid_q || wb_go);
     end
   end
 

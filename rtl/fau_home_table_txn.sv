@@ -90,7 +90,6 @@ module fau_home_table_txn
     // verilator lint_on UNUSEDSIGNAL
     input  logic                            wb_stage_valid,
     input  logic         [ HOME_AGENTS-1:0] wb_agents,
-    input  logic                            wb_take,
     output logic                            wb_join,
     output logic                            wb_keep,
     output logic                            wb_hold,
@@ -546,7 +545,6 @@ module fau_home_table_txn
       .wb_hdr           (wb_hdr),
       .wb_stage_valid   (wb_stage_valid),
       .wb_agents        (wb_agents),
-      .wb_take          (wb_take),
       .wb_join          (wb_join),
       .wb_keep          (wb_keep),
       .wb_keep_drain    (wb_keep_drain),
@@ -617,7 +615,6 @@ module fau_home_table_txn
       .own_slot_q     (own_slot_q),
       .own_dirty_q    (own_dirty_q),
       .fill_issued_q  (fill_issued_q),
-      .wb_take        (wb_take),
       .wb_keep_drain  (wb_keep_drain),
       .wb_hdr_dirty   (wb_hdr.dirty),
       .read_want      (read_want),

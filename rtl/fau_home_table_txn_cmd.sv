@@ -42,7 +42,6 @@ module fau_home_table_txn_cmd
     input logic [HOME_WBUF_W-1:0] own_slot_q,
     input logic                   own_dirty_q,
     input logic                   fill_issued_q,
-    input logic                   wb_take,
     input logic                   wb_keep_drain,
     input logic                   wb_hdr_dirty,
 
@@ -167,7 +166,7 @@ module fau_home_table_txn_cmd
       end
 
       // kept in the drain after the CompAck, so it always applies
-      if (wb_take && wb_keep_drain) begin
+      if (wb_keep_drain) begin
         own_write_q   <= wb_hdr_dirty;
         own_release_q <= !wb_hdr_dirty;
         own_applied_q <= 1'b1;

@@ -61,7 +61,6 @@ module fau_home_table_txn_collect
     // verilator lint_on UNUSEDSIGNAL
     input  logic                            wb_stage_valid,
     input  logic         [ HOME_AGENTS-1:0] wb_agents,
-    input  logic                            wb_take,
     output logic                            wb_join,
     output logic                            wb_keep,
     output logic                            wb_keep_drain,
@@ -260,12 +259,13 @@ module fau_home_table_txn_collect
         wb_cancel_q <= 1'b1;
         read_need_q <= kind_req && req_live;
       end
-      if (wb_take && wb_join) begin
+      // the only entry that matches the header takes it on its own answer
+      if (wb_join) begin
         wb_got_q   <= 1'b1;
         wb_slot_q  <= wb_hdr.slot;
         wb_dirty_q <= wb_hdr.dirty;
       end
-      if (wb_take && wb_keep) begin
+      if (wb_keep) begin
         own_got_q   <= 1'b1;
         own_slot_q  <= wb_hdr.slot;
         own_dirty_q <= wb_hdr.dirty;

@@ -16,7 +16,6 @@ module fau_home_cover
     input logic             owner_other,
     input logic             owner_self,
     input home_sf_state_e   rec_state,
-    input logic             wb_take,
     input logic             wb_join,
     input logic             wb_keep,
     input logic             wb_result,
@@ -90,13 +89,13 @@ module fau_home_cover
   cover property (@(posedge clk) disable iff (!rst_n)
     is_evict && rec_state == HOME_SF_SHARED && snoop_done_valid);
   wb_crossing_evict_snoop :
-  cover property (@(posedge clk) disable iff (!rst_n) is_evict && wb_take && wb_join);
+  cover property (@(posedge clk) disable iff (!rst_n) is_evict && wb_join);
   wb_crossing_request_snoop :
-  cover property (@(posedge clk) disable iff (!rst_n) is_req && owner_other && wb_take && wb_join);
+  cover property (@(posedge clk) disable iff (!rst_n) is_req && owner_other && wb_join);
   wb_overtakes_compack :
-  cover property (@(posedge clk) disable iff (!rst_n) wb_take && wb_keep);
+  cover property (@(posedge clk) disable iff (!rst_n) wb_keep);
   owner_rerequest_before_wb :
-  cover property (@(posedge clk) disable iff (!rst_n) is_req && owner_self && wb_take && wb_join);
+  cover property (@(posedge clk) disable iff (!rst_n) is_req && owner_self && wb_join);
   wb_pool_owner_clears :
   cover property (@(posedge clk) disable iff (!rst_n) is_wb && wb_result && wb_owner_ok);
   wb_pool_not_owner :
@@ -128,7 +127,7 @@ module fau_home_cover
   reset_requester_late_compack :
   cover property (@(posedge clk) disable iff (!rst_n) req_gone && ack_hit);
   reset_requester_other_wb :
-  cover property (@(posedge clk) disable iff (!rst_n) own_wait && wb_match && wb_take && !wb_keep);
+  cover property (@(posedge clk) disable iff (!rst_n) own_wait && wb_match && !wb_keep);
 
 endmodule
 
@@ -315,7 +314,6 @@ bind fau_home_table_txn fau_home_cover u_fau_home_cover (
     .owner_other      (owner_other),
     .owner_self       (owner_self),
     .rec_state        (rec_q.state),
-    .wb_take          (wb_take),
     .wb_join          (wb_join),
     .wb_keep          (wb_keep),
     .wb_result        (result_valid && state_q == T_RESULT),

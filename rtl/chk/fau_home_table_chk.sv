@@ -59,7 +59,11 @@ module fau_home_table_chk
     input logic                  wb1_valid_q,
     input logic                  wb_go,
     input logic                  wb_drop,
+    input logic [  HOME_LTE-1:0] wb_join,
     input logic [  HOME_LTE-1:0] wb_keep,
+    input logic                  ack_err,
+    input logic [  HOME_LTE-1:0] release_want,
+    input logic [  HOME_LTE-1:0] err_want,
     input logic [  HOME_LTE-1:0] own_wait,
     input logic                  lookup_direct_gnt,
     input logic [HOME_LTE_W-1:0] lookup_direct_lte,
@@ -72,9 +76,13 @@ module fau_home_table_chk
     input logic                          alloc_req,
 
     // agent reset
-    input logic [HOME_AGENTS-1:0] ingress_agent_ready,
-    input logic [HOME_AGENTS-1:0] table_sf_sweep_mask,
-    input logic [HOME_AGENTS-1:0] wb_held
+    input logic         [HOME_AGENTS-1:0] ingress_agent_ready,
+    input logic         [HOME_AGENTS-1:0] table_sf_sweep_mask,
+    input logic         [HOME_AGENTS-1:0] wb_held,
+    input logic                           data_table_wb_valid,
+    input home_wb_hdr_t                   data_table_wb,
+    input logic                           table_data_wb_ready,
+    input logic         [HOME_AGENTS-1:0] ingress_table_wb_agents
 );
 
   localparam int unsigned WB_WAIT_LIMIT = 4096;
@@ -305,11 +313,26 @@ module fau_home_table_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (table_sf_sweep_mask & wb_held & ~ingress_agent_ready) == '0);
 
-  // a header is never held by an entry that waits for its reset requester's write-back, which
-  // may be queued behind it
+  // the header ready's own flop follows the stage's valid
+  a_header_ready_free :
+  assert property (@(posedge clk) disable iff (!rst_n) table_data_wb_ready |-> !wb1_valid_q);
+
+  // an entry takes a header on its own answer, which must agree with the header stage
+  a_answer_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (wb_join | wb_keep) != '0 |-> wb1_valid_q && wb_go);
+
+  // A header is never held by an entry that waits for its reset requester's write-back, which
+  // may be queued behind it. A header dropped there waits only for the release and error ports.
   a_own_wait_not_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wb1_valid_q && ((wb_match & own_wait) != '0) |-> wb_go);
+    wb1_valid_q && ((wb_match & own_wait) != '0) |->
+      wb_go || ack_err || (release_want != '0) || (err_want != '0));
+
+  // the data path's header register holds only headers that ingress still reports
+  a_header_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_table_wb_valid |-> ingress_table_wb_agents[data_table_wb.agent]);
 
   // the awaited write-back itself is kept, never dropped
   a_own_wb_kept :
@@ -371,7 +394,11 @@ bind fau_home_table fau_home_table_chk u_fau_home_table_chk (
     .wb1_valid_q                (wb1_valid_q),
     .wb_go                      (wb_go),
     .wb_drop                    (wb_drop),
+    .wb_join                    (wb_join),
     .wb_keep                    (wb_keep),
+    .ack_err                    (ack_err),
+    .release_want               (release_want),
+    .err_want                   (err_want),
     .own_wait                   (own_wait),
     .lookup_direct_gnt          (lookup_direct_gnt),
     .lookup_direct_lte          (lookup_direct.lte),
@@ -382,5 +409,9 @@ bind fau_home_table fau_home_table_chk u_fau_home_table_chk (
     .alloc_req                  (alloc_req),
     .ingress_agent_ready        (ingress_agent_ready),
     .table_sf_sweep_mask        (table_sf_sweep_mask),
-    .wb_held                    (wb_held)
+    .wb_held                    (wb_held),
+    .data_table_wb_valid        (data_table_wb_valid),
+    .data_table_wb              (data_table_wb),
+    .table_data_wb_ready        (table_data_wb_ready),
+    .ingress_table_wb_agents    (ingress_table_wb_agents)
 );
