@@ -259,7 +259,9 @@ Four rules keep that state in place until the header has been judged:
   header reported by ingress, in the header stage or in a write-back pool
   lookup. The sweep does not start for such an agent and its lookup results
   still name it, so a write-back pool lookup finds the agent as owner and a
-  transaction records it.
+  transaction records it. The agent of the header in the data path's header
+  register is added as well, although ingress still reports it, which the
+  line table's checker asserts in every test but no proof covers.
 * A transaction whose recorded owner is reset treats the owner's data as lost
   (a snoop that is not answered, or an expected write-back that is cancelled)
   only when no header of the owner is reported by ingress or waits in the

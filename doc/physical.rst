@@ -158,6 +158,21 @@ reduced size, with the settings of ``syn/home_config.mk``. In the shipped-size
 run of ingress the request event takes 459 ps from ``agent_home_req``, well
 within its 900 ps part.
 
+The line table's write-back header stage has no budget of its own, because its
+paths stay inside the table. The header register reaches every transaction for
+the agent compares of the join, keep and hold answers. The entry that joins or
+keeps a header acts on its own answer, and a drop waits for the release and
+error ports, so the OR of the 64 answers only reaches the stage's valid, its
+drop and its error report. ``table_data_wb_ready`` leaves a flop of its own.
+``fau_home_table`` synthesized alone at the shipped size with the settings of
+``syn/home_config.mk`` (the flow's make with ``DESIGN_NAME`` set to the unit,
+then ``syn/timing.tcl``) has 363,890 cells and a worst setup slack of
+-568.7 ps. That path leaves the stage's valid through an inverter with a fan-out of
+141 (770 ps) and reaches ``table_ingress_req_ready`` through the write-back
+allocation, against the table's 1100 ps part. The next path (-273.6 ps) runs
+from the header's agent through a transaction's wait for its reset requester's
+write-back and the update pick into the transaction's state.
+
 The external delays are counted from the clock pin of one of the design's
 flops (``-reference_pin``), not from the ideal clock edge. In the block every
 port of a unit is driven and captured by flops of the same clock tree, so the

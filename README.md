@@ -497,9 +497,20 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   takes the agent's fall to the line table from flops, gives the line table
   arbiters of logarithmic depth, takes the snoop filter's update ready from
   flops and registers the counter events, and its units were measured alone
-  (Results). The write-back header path is not changed. It needs the
-  transactions' line compare registered a stage earlier or the take split
-  from the answers, and a whole `make synth-home` after that.
+  (Results). The line table's entry that matches a write-back header now
+  takes it on its own answer, a dropped header waits for the release and
+  error ports, and the header ready has a flop of its own, so the take no
+  longer fans back into the transactions. The line table alone at the
+  shipped size (the flow's own make with `DESIGN_NAME=fau_home_table` and
+  `syn/timing.tcl`) then gave -568.7 ps of worst setup slack (363,890 cells,
+  total -57,933.5 ps). Its worst path starts at the header stage's valid,
+  which drives every transaction through an inverter with a fan-out of 141
+  (770 ps), and passes the write-back allocation into the request ready
+  (`table_ingress_req_ready`, 1100 ps in the table). The next, -273.6 ps,
+  runs from the header's agent through a transaction's wait for its reset
+  requester's write-back and the update pick into that transaction's state.
+  Both need the stage's valid and agent compare taken from flops of their
+  own, and a whole `make synth-home` after that.
 - The FAU's random lines through the home miss their target on some seeds.
   The three listed seeds of `plug_perf_random_lines` (1, 4 and 5) give 0.453,
   0.453 and 0.451 ops per cycle against at least 0.45, but seeds 1 to 16 on
