@@ -503,3 +503,25 @@ those of ``dv/tests/cases/home.list`` unless named otherwise.
        general, 12 write-back and 4 eviction entries.
      - plug_perf_random_lines (``dv/tests/cases/home_fau.list``),
        perf_random_grants, dv/unit/home_sf
+   * - HREV-5
+     - major
+     - The FAU runs random lines through the home. Every miss needs two
+       updates, and an update that would write the bank of the lookup in L0
+       took a cycle of the update port, so the port wrote 0.84 updates a cycle
+       and seeds 2, 3, 13 and 14 of plug_perf_random_lines gave 0.447 to
+       0.4496 operations a cycle. A queue of updates brings two failing cases
+       of its own. Entry E's update, which releases E's claim, waits behind
+       writes of a busy bank while E retires and looks up a line of another
+       set, and the late release clears E's new claim, so another entry can
+       take the same way. An update taken before a sweep names the swept
+       agent and is written after the sweep read its row, and the sweep
+       leaves the way to it, so the agent stays recorded.
+     - Updates wait in a four-slot queue. The oldest update that does not
+       write the one bank of the waiting lookups is written, each update gives
+       way once, and the updates of one bank keep their order. The claim is
+       released as the update is taken, a waiting update replays the lookups
+       of its set, and swept agents are cleared from waiting updates.
+     - plug_perf_random_lines seeds 1 to 16, dv/unit/home_sf, the queue
+       assertions of ``fau_home_sf_chk`` in every home test, and the three
+       snoop filter proofs. No directed test makes the late release or the
+       sweep with a waiting update of the swept agent (Known issues).

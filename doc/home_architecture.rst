@@ -277,10 +277,10 @@ Clearing after reset and the sweep use the same banks.
 =====  =========  ======================================================================
 Stage  Name       Work
 =====  =========  ======================================================================
-L0     accept     lookup enters the input register, bank arbitration: update first
-                  (held once for the lookup in L0), then a replayed or woken
-                  lookup, then the lookup in the input register, then the sweep,
-                  then a new lookup past the empty input register
+L0     accept     lookup enters the input register, bank arbitration: an update
+                  from the update queue first, then a replayed or woken lookup,
+                  then the lookup in the input register, then the sweep, then a
+                  new lookup past the empty input register
 L1     read       read tag, state and vector of the eight ways of the set
 L2     compare    tag compare, claim check, way choice, claim write, pseudo-LRU update,
                   hazard check against writes to the set since L1
@@ -289,15 +289,40 @@ L3     result     ``sf_table_result`` with the chosen way's entry and the victim
 
 A lookup that arrives with the input register empty and its bank free skips
 the register and is read in its arrival cycle. A lookup that meets a busy bank
-stays in L0 for another cycle. An update that would write the bank of the
-lookup waiting in the input register is taken into a hold register and
-written in the next cycle, after that lookup's read, so the lookup waits at
-most one update. ``sf_table_update_ready`` is low while the hold register is
-full. It comes from flops only and never depends on the update it answers.
-The lookup port carries a request lookup and a write-back pool lookup for
-every line of the FAU and is the busier of the two ports. An update writes
-the tag and state macro and the vector macro of its way only, so no
-read-modify-write is needed.
+stays in L0 for another cycle. The lookup port carries a request lookup and a
+write-back pool lookup for every line of the FAU and is the busier of the two
+ports. An update writes the tag and state macro and the vector macro of its
+way only, so no read-modify-write is needed.
+
+Updates wait in a queue of four slots, oldest first, and one of them is
+written per cycle. An update is written one cycle after it is taken at the
+earliest, so the bank ports, the sweep and the waiting list see only the
+queue's flops. The oldest update that may go is written. An update may go
+unless it writes the one bank that every lookup in the park and input
+registers needs, and it gives way to them only once. A slot that gives way in
+a cycle in which no other update writes its bank is marked, and a marked slot
+goes at its next turn. The oldest slot is therefore written by its second
+cycle as the oldest, and a lookup in those registers is passed by at most
+four updates. Whether an update may go depends on its bank alone, so the
+updates of one bank, and with them those of one set, are written in the order
+they were taken. ``sf_table_update_ready`` is high while the last slot is
+free. It comes from flops only and never depends on the update it answers.
+
+The line table counts an update as done in the cycle it is taken, and the
+filter keeps to that view in three ways:
+
+* The claim named by an update is released in the cycle the update is taken.
+  A release that waited with its write could otherwise clear the claim that
+  the same entry's next lookup makes in another set.
+* Until it is written, an update counts as a write of its set (Hazards), so a
+  lookup of that set is replayed rather than compared with stale data or with
+  a way whose claim is already released. The waiters of the set are woken
+  when the update is written, so that they read the new entry.
+* Agents in ``ingress_sweep_mask`` are cleared from an update as it is taken,
+  in every cycle it waits and as it is written, and an entry left without a
+  holder is written INVALID. The sweep leaves a way to an update written after
+  it read the row, so an update taken before the sweep began could otherwise
+  bring a swept agent back.
 
 Claims. Each line table entry has at most one claim (valid, set, way). A
 lookup claims the way it hits or chooses, at L2. Another lookup of the same
@@ -307,9 +332,10 @@ A hit on a way claimed by another entry is replayed.
 
 Hazards. A lookup whose set was written between its read at L1 and its compare
 at L2 is replayed from L0, because its read data is stale. This covers updates,
-write-back clears and sweep writes. A held update counts as a write of its set
-from the cycle it is taken, because the line table treats it as done from
-then on.
+write-back clears and sweep writes. An update counts as a write of its set
+from the cycle it is taken until it is written. L1 compares its set with every
+slot of the update queue and with the update taken in that cycle, and L2 with
+the update taken in its own cycle.
 
 Way choice. A hit takes the hit way. Otherwise the lowest invalid unclaimed
 way is chosen, else the pseudo-LRU victim among valid unclaimed ways, else
@@ -318,11 +344,11 @@ the waiting list (entry, set, age). When an update or claim release frees a
 way of a set, the oldest waiter of that set is woken and looked up again with
 priority, so later lookups cannot take the way first. A replayed or woken
 lookup is picked from the waiting list into a register one cycle before it
-is issued, and it waits there while an update holds its bank. The pick and
+is issued, and it waits there while an update writes its bank. The pick and
 its line select would otherwise run into the bank ports and the compare stage
 in the same cycle. The pick is made from the list's flops alone. Whether the
 register is free (empty, or its lookup issues in this cycle) depends on the
-update port and only decides whether the pick is taken.
+update queue and only decides whether the pick is taken.
 
 Sweep. While ``table_sf_sweep_mask`` is not zero and no sweep runs, the sweep
 latches the mask and walks every set of every bank: read, clear the masked
@@ -460,68 +486,76 @@ from response 2,000 to the last of the 12,000 responses of
 ``plug_perf_random_lines`` and prints the split below (``make test``,
 ``plug_perf_random_lines``, seed 1, 40-cycle memory). The first column was
 measured with 44 general, 12 write-back and 8 eviction entries and updates
-always ahead of lookups, the second on the design before the snoop filter
-held an update for one cycle instead of refusing it. The hold leaves every
-figure of seed 1 within a few tenths (lookup refused 3.6%, update refused
-14.5%, 0.453 operations per cycle). The figures are averages in cycles.
+always ahead of lookups. The second was measured with an update that gave
+way once to the lookup of its bank and refused the port in the next cycle. A
+one-cycle hold register in its place later left every figure of seed 1 within
+a few tenths (update refused 14.5%, 0.453 operations per cycle). The third is
+the current design with the update queue. The figures are averages in cycles.
 
-=======================================================  ==========  ==========
-Step                                                     before      current
-=======================================================  ==========  ==========
-request accepted to general entry allocated              6.7         6.3
-entry allocated to lookup issued                         13.7        0.4
-lookup issued to memory read issued                      6.3         6.0
-memory read issued to first read data                    43.0        41.4
-first read data to fill beat 0 sent                      18.0        27.7
-fill beat 0 sent to taken by the FAU                     3.6         4.0
-taken by the FAU to CompAck at the home                  12.8        12.6
-CompAck to the end of the transaction                    8.4         14.1
-request accepted to fill beat 0 sent                     87.6        81.9
-worst request accepted to fill beat 0 sent               202         210
-operations per cycle                                     0.418       0.453
-=======================================================  ==========  ==========
+=======================================================  ========  ========  ========
+Step                                                     first     second    current
+=======================================================  ========  ========  ========
+request accepted to general entry allocated              6.7       6.3       6.3
+entry allocated to lookup issued                         13.7      0.4       6.5
+lookup issued to memory read issued                      6.3       6.0       6.2
+memory read issued to first read data                    43.0      41.4      42.3
+first read data to fill beat 0 sent                      18.0      27.7      24.3
+fill beat 0 sent to taken by the FAU                     3.6       4.0       3.8
+taken by the FAU to CompAck at the home                  12.8      12.6      12.4
+CompAck to the end of the transaction                    8.4       14.1      8.2
+request accepted to fill beat 0 sent                     87.6      81.9      85.6
+worst request accepted to fill beat 0 sent               202       210       229
+operations per cycle                                     0.418     0.453     0.467
+=======================================================  ========  ========  ========
 
-==============================================  ==============  ==============
-Resource, share of the cycles                   before          current
-==============================================  ==============  ==============
-general entries busy                            41.8 of 44      45.3 of 48
-general entries all busy                        27%             25%
-general entry, lookup to end                    92.0            105.9
-write-back entries busy                         9.3 of 12       8.8 of 12
-eviction entries busy                           0.0 of 8        0.0 of 4
-FAU trackers busy                               37.6 of 48      38.3 of 48
-FAU tracker lifetime                            96.3            90.8
-fill channel valid                              92.1%           99.1%
-fill beat taken                                 78.4%           84.6%
-memory read channel valid                       38.9%           42.0%
-memory write channel valid                      78.6%           84.7%
-snoop filter lookup port valid                  98.1%           87.7%
-lookup refused                                  19.9%           3.4%
-snoop filter update port valid                  78.4%           98.9%
-update refused                                  0               14.5%
-write-back channel refused                      15.8%           9.3%
-==============================================  ==============  ==============
+==============================================  ========  ========  ========
+Resource, share of the cycles                   first     second    current
+==============================================  ========  ========  ========
+general entries busy                            41.8/44   45.3/48   45.7/48
+general entries all busy                        27%       25%       17.9%
+general entry, lookup to end                    92.0      105.9     97.3
+write-back entries busy                         9.3/12    8.8/12    8.0/12
+eviction entries busy                           0.0/8     0.0/4     0.0/4
+FAU trackers busy                               37.6/48   38.3/48   41.0/48
+FAU tracker lifetime                            96.3      90.8      94.1
+fill channel valid                              92.1%     99.1%     99.1%
+fill beat taken                                 78.4%     84.6%     87.4%
+memory read channel valid                       38.9%     42.0%     43.4%
+memory write channel valid                      78.6%     84.7%     87.5%
+snoop filter lookup port valid                  98.1%     87.7%     98.2%
+lookup refused                                  19.9%     3.4%      11.1%
+snoop filter update port valid                  78.4%     98.9%     87.5%
+update refused                                  0         14.5%     0.2%
+write-back channel refused                      15.8%     9.3%      4.5%
+==============================================  ========  ========  ========
 
-Before the change the lookup port carried a request lookup and a write-back
-pool lookup for every line, 0.78 lookups a cycle, and lost another 0.2 of its
-cycles to updates that took the bank of the lookup waiting in L0. Entries
-waited 13.7 cycles for the port after their allocation, and the write-back
-pool filled behind the same port, so write-back headers waited in the data
-path and the write-back channel refused the FAU's victims. A refused
+In the first column the lookup port carried a request lookup and a
+write-back pool lookup for every line, 0.78 lookups a cycle, and lost another
+0.2 of its cycles to updates that took the bank of the lookup waiting in L0.
+Entries waited 13.7 cycles for the port after their allocation, and the
+write-back pool filled behind the same port, so write-back headers waited in
+the data path and the write-back channel refused the FAU's victims. A refused
 write-back is nearly always held by the limit of two write-backs on their way
-to the line table. Now an update gives way once to the lookup of its bank,
-and four eviction entries went to the general pool, which lifts the FAU to
-0.453 on seed 1 (0.447 to 0.455 on seeds 1 to 16 with the update hold).
+to the line table. Letting an update give way once and moving four eviction
+entries to the general pool lifted seed 1 to 0.453.
 
-The limit is now the snoop filter's update port. Every miss of the FAU needs
-two updates, one for its ReadOwn and one for its victim's write-back. On
-seed 1 the port is valid in 98.9% of the cycles and gives way to a lookup in
-14.5% of them, so it completes 0.84 updates a cycle, and fill beats are taken
-and memory writes issued at the same rate (0.846 and 0.847 a cycle). The fill
-beats that the FAU refuses are back-pressure from this port. Write-back
-headers wait for their update in the data path, ingress refuses the
-write-back channel while two write-backs are on their way to the line table
-(9.3% of the cycles), and the FAU's victims queue in its outbound path. A
-fill may write its way only after the victim in that way has been read out,
-so the landing buffer's two slots wait for the victims, and the agent's fill
-slice fills behind them.
+In the second column the update port was the limit. Every miss of the FAU
+needs two updates, one for its ReadOwn and one for its victim's write-back.
+The port was valid in 98.9% of the cycles and gave way to a lookup in 14.5%
+of them, so it completed 0.84 updates a cycle, and fill beats were taken and
+memory writes issued at the same rate. Write-back headers waited for their
+update in the data path, ingress refused the write-back channel while two
+write-backs were on their way to the line table, and the FAU's victims queued
+in its outbound path. A fill may write its way only after the victim in that
+way has been read out, so the landing buffer's two slots waited for the
+victims and the agent's fill slice filled behind them. Seeds 1 to 16 gave
+0.447 to 0.455 operations per cycle.
+
+The update queue writes 0.875 updates a cycle on seed 1, about two per miss,
+and refuses the port in 0.2% of the cycles. An update that gives way to a
+lookup no longer refuses the port in the next cycle, and another waiting
+update of a free bank can be written in its place.
+Seeds 1 to 16 give 0.466 to 0.472 operations per cycle (mean 0.468). The
+lookup port is now the busier of the two. It is valid in 98.2% of the cycles
+and refused in 11.1%, because the updates that it used to pass now take
+their banks in turn, and an allocated entry waits 6.5 cycles for its lookup.

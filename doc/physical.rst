@@ -60,8 +60,8 @@ Ports                                                         input delay (max) 
 The home node's units use the same rules. Its APB4 ports (``apb_home_*``,
 ``home_apb_*``) are timed as those of the FAU, and ``home_ready`` as
 ``ready``. The connections below pass a unit in the same cycle and are split
-into three or four parts, except ``sf_table_update_ready``, which leaves a
-flop.
+into three or four parts, except the snoop filter's update ports, its lookup
+ready and ``sf_table_update_ready``, which are split in two.
 
 =============================  =================  =================
 Ports                          input delay (max)  output delay (max)
@@ -137,8 +137,10 @@ flop. The events of the line table and the snoop engine come from flops, keep
 the default budget on the driving side and have the same 200 ps in the
 register file. A fill command reaches the write-back ready and the write
 buffer read ready of the data path (800, 700 and 800 ps). An update of the
-snoop filter blocks the lookup of its bank in the same cycle (400 ps in the
-table, 1100 ps in the snoop filter and 800 ps in the table). The snoop
+snoop filter enters its queue and the replay check of its compare stage (400
+ps in the table and 2000 ps in the snoop filter), and the lookup ready comes
+from the filter's flops and the bank choice of its queue (1600 ps in the
+snoop filter and 800 ps in the table). The snoop
 filter's update ready leaves a flop, so the snoop filter is given 600 ps for
 it and the table's update pick 1800 ps. The sweep mask passes the table on its
 way to the snoop filter (700, 400 and 1200 ps). Memory and snoop beats take

@@ -25,25 +25,48 @@ module fau_home_sf
 );
 
   localparam int unsigned TREE_W = HOME_SF_WAYS - 1;
+  localparam int unsigned QUEUE_DEPTH = 4;
 
   typedef struct packed {
     logic [HOME_ROW_W-1:0]  row;
     logic [HOME_BANK_W-1:0] bank;
   } set_t;
 
+  // an update as it waits, its claim already released
+  typedef struct packed {
+    logic [HOME_LINE_W-1:0] line;
+    logic [HOME_WAY_W-1:0]  way;
+    logic                   write;
+    logic                   release_claim;
+    home_sf_entry_t         entry;
+  } queued_t;
+
   // clearing
   logic                                                                      init_done_q;
   logic            [   HOME_ROW_W-1:0]                                       clear_row_q;
 
-  // update
+  // update queue, oldest in slot 0
   logic                                                                      update_take;
-  logic                                                                      update_hold;
-  logic                                                                      update_hold_valid_q;
-  home_sf_update_t                                                           update_hold_q;
-  home_sf_update_t                                                           update_now;
-  logic            [  HOME_BANK_W-1:0]                                       update_in_bank;
+  queued_t                                                                   update_in;
+  logic                                                                      update_in_touch;
+  logic            [   HOME_SET_W-1:0]                                       update_in_set;
+  logic            [  QUEUE_DEPTH-1:0]                                       queue_valid_q;
+  logic            [  QUEUE_DEPTH-1:0]                                       queue_passed_q;
+  queued_t         [  QUEUE_DEPTH-1:0]                                       queue_q;
+  logic            [  QUEUE_DEPTH-1:0][  HOME_BANK_W-1:0]                    queue_bank;
+  logic            [  QUEUE_DEPTH-1:0]                                       queue_blocked;
+  logic            [  QUEUE_DEPTH-1:0]                                       queue_ready;
+  logic            [  QUEUE_DEPTH-1:0]                                       queue_pick;
+  logic            [  QUEUE_DEPTH-1:0]                                       queue_mark;
+  logic            [  QUEUE_DEPTH-1:0]                                       queue_pending;
+  logic            [  QUEUE_DEPTH-1:0]                                       queue_kept;
+  logic            [  QUEUE_DEPTH-1:0]                                       queue_valid_next;
+  logic            [  QUEUE_DEPTH-1:0]                                       queue_passed_next;
+  queued_t         [  QUEUE_DEPTH-1:0]                                       queue_next;
+  logic                                                                      lookup_waiting;
+  logic            [  HOME_BANK_W-1:0]                                       park_bank;
+  queued_t                                                                   update_now;
   logic                                                                      update_apply;
-  logic                                                                      update_touch;
   logic                                                                      update_write;
   logic                                                                      update_release;
   logic            [   HOME_SET_W-1:0]                                       update_set;
@@ -85,6 +108,7 @@ module fau_home_sf
   logic                                                                      l1_waiter_q;
   logic            [  HOME_BANK_W-1:0]                                       l1_bank;
   logic            [       TREE_W-1:0]                                       l1_tree;
+  logic                                                                      l1_queue_touched;
 
   // compare stage
   logic                                                                      l2_valid_q;
@@ -209,44 +233,129 @@ module fau_home_sf
 
   assign sf_regs_init_done = init_done_q;
 
-  // updates take their bank ahead of everything else
-  // A write to the bank of the lookup waiting in L0 is held for one cycle and lands after that
-  // lookup's read, because the lookup port carries two lookups for every line of the FAU and
-  // lost a fifth of its cycles to updates. The port is not ready while the hold register is
-  // full, so the ready comes from flops and never from the update it answers.
-  assign sf_table_update_ready = init_done_q && !update_hold_valid_q;
+  // update queue
+  // Every update waits at least one cycle in the queue and is written from there, so the banks
+  // and the ready see flops only. The table counts an update as done once it is taken, so the
+  // claim is released at once and a pending update of a set replays its lookups.
+  assign sf_table_update_ready = init_done_q && !queue_valid_q[QUEUE_DEPTH-1];
   assign update_take = table_sf_update_valid && sf_table_update_ready;
-  assign update_in_bank = home_bank(table_sf_update.line);
-  assign update_hold = update_take && table_sf_update.write && l0_valid_q &&
-      (update_in_bank == l0_bank);
+  assign update_in_touch = update_take && (table_sf_update.write || table_sf_update.release_claim);
+  assign update_in_set = home_set(table_sf_update.line);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) update_hold_valid_q <= 1'b0;
-    else update_hold_valid_q <= update_hold;
+  always_comb begin
+    update_in.line          = table_sf_update.line;
+    update_in.way           = table_sf_update.way;
+    update_in.write         = table_sf_update.write;
+    update_in.release_claim = table_sf_update.release_claim;
+    update_in.entry.state   = table_sf_update.entry.state;
+    update_in.entry.holders = table_sf_update.entry.holders & ~ingress_sweep_mask;
   end
 
-  always_ff @(posedge clk) begin
-    if (update_hold) update_hold_q <= table_sf_update;
+  // an update gives way once to the lookups waiting in the park and input registers when it
+  // would write the only bank they need
+  assign lookup_waiting = park_valid_q || l0_valid_q;
+  assign park_bank = home_bank(park_q.line);
+
+  always_comb begin
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      queue_bank[k] = home_bank(queue_q[k].line);
+      queue_blocked[k] = queue_q[k].write && lookup_waiting &&
+          (!park_valid_q || (queue_bank[k] == park_bank)) &&
+          (!l0_valid_q || (queue_bank[k] == l0_bank));
+      queue_pending[k] = queue_valid_q[k] && (queue_q[k].write || queue_q[k].release_claim);
+    end
   end
 
-  // update applied in this cycle
-  // A held update counts as a write of its set from the cycle it is taken, because the table
-  // treats it as done from then on and a lookup comparing in that cycle must be replayed.
-  assign update_now = update_hold_valid_q ? update_hold_q : table_sf_update;
-  assign update_apply = update_hold_valid_q || (update_take && !update_hold);
+  // oldest that may go, so the writes of one bank keep their order
+  assign queue_ready = queue_valid_q & (queue_passed_q | ~queue_blocked);
+
+  always_comb begin
+    queue_pick = '0;
+    for (int k = QUEUE_DEPTH - 1; k >= 0; k--) begin
+      if (queue_ready[k]) queue_pick = QUEUE_DEPTH'(1) << k;
+    end
+  end
+
+  always_comb begin
+    update_now = '0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      if (queue_pick[k]) update_now = queue_q[k];
+    end
+    update_now.entry.holders = update_now.entry.holders & ~ingress_sweep_mask;
+    if (update_now.entry.holders == '0) update_now.entry.state = HOME_SF_INVALID;
+  end
+
+  // update written in this cycle
+  assign update_apply = (queue_pick != '0);
   assign update_write = update_apply && update_now.write;
   assign update_release = update_apply && update_now.release_claim;
-  assign update_touch = (update_hold_valid_q || update_take) &&
-      (update_now.write || update_now.release_claim);
   assign update_set = home_set(update_now.line);
   assign update_fields = update_set;
   assign update_bank = update_fields.bank;
   assign update_bank_busy = update_write ? (HOME_SF_BANKS'(1) << update_bank) : '0;
 
+  // a slot that gives way without another write of its bank goes at its next turn
+  always_comb begin
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      queue_mark[k] = queue_valid_q[k] && (queue_passed_q[k] || (queue_blocked[k] &&
+          !(update_write && (queue_bank[k] == update_bank))));
+    end
+  end
+
+  // remove the picked slot, then append the update taken
+  // Swept agents are cleared from waiting updates in every cycle, because the sweep leaves a
+  // way to an update that is written after the sweep read its row.
+  always_comb begin
+    logic below;
+    logic filled;
+    below  = 1'b0;
+    filled = 1'b1;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      below = below || queue_pick[k];
+      if (!below) begin
+        queue_kept[k]        = queue_valid_q[k];
+        queue_next[k]        = queue_q[k];
+        queue_passed_next[k] = queue_mark[k];
+      end else if (k < QUEUE_DEPTH - 1) begin
+        queue_kept[k]        = queue_valid_q[k+1];
+        queue_next[k]        = queue_q[k+1];
+        queue_passed_next[k] = queue_mark[k+1];
+      end else begin
+        queue_kept[k]        = 1'b0;
+        queue_next[k]        = queue_q[k];
+        queue_passed_next[k] = 1'b0;
+      end
+      queue_next[k].entry.holders = queue_next[k].entry.holders & ~ingress_sweep_mask;
+      queue_valid_next[k] = queue_kept[k];
+      if (update_take && !queue_kept[k] && filled) begin
+        queue_next[k]        = update_in;
+        queue_valid_next[k]  = 1'b1;
+        queue_passed_next[k] = 1'b0;
+      end
+      filled = queue_kept[k];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_valid_q  <= '0;
+      queue_passed_q <= '0;
+    end else begin
+      queue_valid_q  <= queue_valid_next;
+      queue_passed_q <= queue_passed_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      if (queue_valid_next[k]) queue_q[k] <= queue_next[k];
+    end
+  end
+
   // parked lookup register
   // The waiting list's pick is registered before it reaches the banks, because its arbiter and
   // line select leave no time for the bank ports and the compare stage in the same cycle.
-  assign park_go = park_valid_q && !update_bank_busy[home_bank(park_q.line)];
+  assign park_go   = park_valid_q && !update_bank_busy[home_bank(park_q.line)];
   assign park_free = !park_valid_q || park_go;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -386,6 +495,15 @@ module fau_home_sf
 
   assign l1_bank = home_bank(l1_line_q);
 
+  // updates still waiting in the queue make the read stale
+  always_comb begin
+    l1_queue_touched = 1'b0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      if (queue_pending[k] && (home_set(queue_q[k].line) == home_set(l1_line_q)))
+        l1_queue_touched = 1'b1;
+    end
+  end
+
   fau_home_sf_plru u_plru (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -408,8 +526,8 @@ module fau_home_sf
       l2_line_q <= l1_line_q;
       l2_alloc_q <= l1_alloc_q;
       l2_waiter_q <= l1_waiter_q;
-      l2_hazard_q <= set_touched(
-          home_set(l1_line_q), update_touch, update_set, sweep_vec_write, sweep_row
+      l2_hazard_q <= l1_queue_touched || set_touched(
+          home_set(l1_line_q), update_in_touch, update_in_set, sweep_vec_write, sweep_row
       );
       l2_state_q <= bank_rdata_state[l1_bank];
       l2_tag_q <= bank_rdata_tag[l1_bank];
@@ -453,13 +571,13 @@ module fau_home_sf
       .claim_lte     (l2_lte_q),
       .claim_set     (l2_set),
       .claim_way     (l2_way),
-      .release_valid (update_release),
-      .release_lte   (update_now.lte)
+      .release_valid (update_take && table_sf_update.release_claim),
+      .release_lte   (table_sf_update.lte)
   );
 
   // outcome of the compare
   assign l2_hazard = l2_hazard_q || set_touched(
-      l2_set, update_touch, update_set, sweep_vec_write, sweep_row
+      l2_set, update_in_touch, update_in_set, sweep_vec_write, sweep_row
   );
   assign l2_replay = l2_valid_q && (l2_hazard || (hit_any && way_claimed[hit_way]));
   assign l2_blocked = !hit_any && l2_alloc_q &&

@@ -144,8 +144,9 @@ input_delay 900 [ports input {table_data_fill*}]
 output_delay 900 [ports output {data_ingress_wb_ready data_mem_wbuf_rd_ready}]
 input_delay 1700 [ports input {data_ingress_wb_ready data_mem_wbuf_rd_ready}]
 
-# an update of the snoop filter blocks its lookup in the same cycle: 400 ps in the table,
-# 1100 ps in the snoop filter and 800 ps back in the table
+# an update enters the snoop filter's queue and its compare stage's replay check, and the
+# lookup ready comes from the filter's flops and its queue's bank choice: 400 ps in the table
+# and 2000 ps in the snoop filter for the update, 1600 ps and 800 ps for the lookup ready
 output_delay 2100 [ports output {table_sf_update*}]
 input_delay 500 [ports input {table_sf_update*}]
 output_delay 900 [ports output {sf_table_lookup_ready}]

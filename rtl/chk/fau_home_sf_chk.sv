@@ -1,6 +1,8 @@
 module fau_home_sf_chk
   import fau_home_pkg::*;
-(
+#(
+    parameter int unsigned QUEUE_DEPTH = 4
+) (
     input logic clk,
     input logic rst_n,
 
@@ -30,26 +32,31 @@ module fau_home_sf_chk
     input logic [HOME_SF_BANKS-1:0][HOME_SF_WAYS-1:0] bank_tag_write,
     input logic [HOME_SF_BANKS-1:0][HOME_SF_WAYS-1:0] bank_vec_write,
 
-    input logic                   [    HOME_LTE-1:0]                  claim_valid,
-    input logic                   [    HOME_LTE-1:0][ HOME_SET_W-1:0] claim_set,
-    input logic                   [    HOME_LTE-1:0][ HOME_WAY_W-1:0] claim_way,
-    input logic                   [  HOME_LTE_W-1:0]                  l2_lte,
-    input home_way_e                                                  l2_kind,
-    input logic                   [HOME_SF_WAYS-1:0]                  way_free,
-    input logic                   [HOME_SF_WAYS-1:0]                  way_victim,
-    input home_sf_result_t                                            sf_table_result,
-    input logic                                                       l0_valid_q,
-    input logic                   [  HOME_LTE_W-1:0]                  l0_lte,
-    input logic                                                       l1_valid_q,
-    input logic                   [  HOME_LTE_W-1:0]                  l1_lte,
-    input logic                                                       park_valid_q,
-    input logic                   [  HOME_LTE_W-1:0]                  park_lte,
-    input logic                   [    HOME_LTE-1:0]                  wait_valid,
-    input logic                   [    HOME_LTE-1:0]                  wait_busy,
-    input logic                   [    HOME_LTE-1:0]                  wait_waiter,
-    input logic                   [    HOME_LTE-1:0]                  wait_runnable,
-    input logic                   [    HOME_LTE-1:0]                  wait_grant,
-    input logic                                                       wait_issue_ready
+    input logic            [    HOME_LTE-1:0]                 claim_valid,
+    input logic            [    HOME_LTE-1:0][HOME_SET_W-1:0] claim_set,
+    input logic            [    HOME_LTE-1:0][HOME_WAY_W-1:0] claim_way,
+    input logic            [  HOME_LTE_W-1:0]                 l2_lte,
+    input home_way_e                                          l2_kind,
+    input logic            [HOME_SF_WAYS-1:0]                 way_free,
+    input logic            [HOME_SF_WAYS-1:0]                 way_victim,
+    input home_sf_result_t                                    sf_table_result,
+    input logic                                               l0_valid_q,
+    input logic            [  HOME_LTE_W-1:0]                 l0_lte,
+    input logic                                               l1_valid_q,
+    input logic            [  HOME_LTE_W-1:0]                 l1_lte,
+    input logic                                               park_valid_q,
+    input logic            [  HOME_LTE_W-1:0]                 park_lte,
+    input logic            [    HOME_LTE-1:0]                 wait_valid,
+    input logic            [    HOME_LTE-1:0]                 wait_busy,
+    input logic            [    HOME_LTE-1:0]                 wait_waiter,
+    input logic            [    HOME_LTE-1:0]                 wait_runnable,
+    input logic            [    HOME_LTE-1:0]                 wait_grant,
+    input logic                                               wait_issue_ready,
+
+    input logic [QUEUE_DEPTH-1:0]                  queue_valid_q,
+    input logic [QUEUE_DEPTH-1:0]                  queue_pick,
+    input logic [QUEUE_DEPTH-1:0][HOME_BANK_W-1:0] queue_bank,
+    input logic                                    update_write
 );
 
   // line table side of the handshakes
@@ -103,6 +110,29 @@ module fau_home_sf_chk
     else $error("bank %0d read and written in one cycle", b);
   end
 
+  // update queue
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((queue_valid_q + 1'b1) & queue_valid_q) == '0)
+  else $error("update queue has a gap");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      queue_pick
+  ) && ((queue_pick & ~queue_valid_q) == '0))
+  else $error("update picked from an empty slot or from two");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_valid_q[0] && !queue_pick[0] |=> queue_pick[0])
+  else $error("oldest update waited twice");
+
+  for (genvar k = 1; k < QUEUE_DEPTH; k++) begin : g_queue
+    for (genvar j = 0; j < k; j++) begin : g_older
+      assert property (@(posedge clk) disable iff (!rst_n)
+          queue_pick[k] && update_write |->
+          !(queue_valid_q[j] && (queue_bank[j] == queue_bank[k])))
+      else $error("update of bank %0d written ahead of an older one", queue_bank[k]);
+    end
+  end
+
   // sweep
   assert property (@(posedge clk) disable iff (!rst_n) sf_ingress_sweep_done_valid |-> $past(
       sf_regs_sweep_busy
@@ -132,19 +162,19 @@ module fau_home_sf_chk
   else $error("a hit claimed a way it did not hit");
 
   // lookups the table has open, and the waiters among them in the order they were told to wait
-  logic [HOME_LTE-1:0]                  open_q;
-  logic [HOME_LTE-1:0]                  alloc_q;
-  logic [HOME_LTE-1:0]                  joined_q;
-  logic [HOME_LTE-1:0][ HOME_SET_W-1:0] set_q;
-  logic [HOME_LTE-1:0][  HOME_LTE-1:0]  older_q;
-  logic [HOME_LTE-1:0][           2:0]  places;
-  logic                                 result_final;
-  logic                                 result_join;
-  logic                                 result_way;
-  logic                                 way_past_waiter;
+  logic [HOME_LTE-1:0]                 open_q;
+  logic [HOME_LTE-1:0]                 alloc_q;
+  logic [HOME_LTE-1:0]                 joined_q;
+  logic [HOME_LTE-1:0][HOME_SET_W-1:0] set_q;
+  logic [HOME_LTE-1:0][  HOME_LTE-1:0] older_q;
+  logic [HOME_LTE-1:0][           2:0] places;
+  logic                                result_final;
+  logic                                result_join;
+  logic                                result_way;
+  logic                                way_past_waiter;
   localparam int unsigned PASS_W = HOME_LTE_W + 1;
 
-  logic [HOME_LTE-1:0][  PASS_W-1:0] passed_q;
+  logic [HOME_LTE-1:0][PASS_W-1:0] passed_q;
 
   assign result_final = sf_table_result_valid &&
       !(alloc_q[sf_table_result.lte] && (sf_table_result.kind == HOME_WAY_NONE));
@@ -234,7 +264,9 @@ module fau_home_sf_chk
 
 endmodule
 
-bind fau_home_sf fau_home_sf_chk u_fau_home_sf_chk (
+bind fau_home_sf fau_home_sf_chk #(
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_fau_home_sf_chk (
     .clk                        (clk),
     .rst_n                      (rst_n),
     .table_sf_lookup_valid      (table_sf_lookup_valid),
@@ -280,5 +312,9 @@ bind fau_home_sf fau_home_sf_chk u_fau_home_sf_chk (
     .wait_waiter                (u_wait.wait_q),
     .wait_runnable              (u_wait.runnable),
     .wait_grant                 (u_wait.issue_gnt),
-    .wait_issue_ready           (u_wait.issue_ready)
+    .wait_issue_ready           (u_wait.issue_ready),
+    .queue_valid_q              (queue_valid_q),
+    .queue_pick                 (queue_pick),
+    .queue_bank                 (queue_bank),
+    .update_write               (update_write)
 );
