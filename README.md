@@ -399,11 +399,11 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 
 | figure | target | measured | make target |
 |--------|--------|----------|-------------|
-| uniform random requests over 8,192 lines from 64 agents, 40-cycle memory, grants per cycle | at least 0.45 | 0.477 | `make test` (perf_random_grants) |
+| uniform random requests over 8,192 lines from 64 agents, 40-cycle memory, grants per cycle | at least 0.45 | 0.476 | `make test` (perf_random_grants) |
 | first fill beat of a request for an unheld line, idle home, cycles after acceptance | at most 52 (memory 40 plus 12) | 52, and 52 with the FAU as requester | `make test` (perf_first_fill, plug_idle_fill_latency) |
 | 64 agents asking for ownership of one line | served in arrival order | in arrival order, 38.9 cycles per grant | `make test` (one_line_64_agents) |
-| FAU random lines through the home, ops per cycle | at least 0.45 | 0.453, 0.453 and 0.451 on seeds 1, 4 and 5, and 0.447 to 0.455 on seeds 1 to 16 with four seeds below the target (missed, see Known issues) | `make coverage` (plug_perf_random_lines), seeds 1 to 16 on the plugged testbench of `make test` |
-| home node tests | all pass | 117 passed, 0 failed (13 snoop filter unit, 91 top-level, 13 with the FAU plugged in), and four seeds of `plug_perf_random_lines` failing as known issues | `make test-home` |
+| FAU random lines through the home, ops per cycle | at least 0.45 | 0.466 to 0.472 on seeds 1 to 16 (mean 0.468), of which seeds 1 to 5, 13 and 14 are in `dv/tests/cases/home_fau.list` | `make test-home` (plug_perf_random_lines), seeds 1 to 16 on the plugged testbench of `make test` |
+| home node tests | all pass | 121 passed, 0 failed (13 snoop filter unit, 91 top-level, 17 with the FAU plugged in) | `make test-home` |
 | RTL line coverage | at least 90% | 98.9% (367 of 371), the FAU-plugged testbench included | `make coverage` |
 | RTL branch coverage | at least 90% | 99.1% (743 of 750) | `make coverage` |
 | cover points of the test plan | every point reached or excluded with a reason | 63 of 63 reached | `make coverage` |
@@ -500,20 +500,6 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   (Results). The write-back header path is not changed. It needs the
   transactions' line compare registered a stage earlier or the take split
   from the answers, and a whole `make synth-home` after that.
-- The FAU's random lines through the home miss their target on some seeds.
-  The three listed seeds of `plug_perf_random_lines` (1, 4 and 5) give 0.453,
-  0.453 and 0.451 ops per cycle against at least 0.45, but seeds 1 to 16 on
-  the same testbench give 0.447 to 0.455 with a mean of 0.4515, and seeds 2,
-  3, 13 and 14 are below 0.45 (0.447, 0.448, 0.448 and 0.4496). They are in
-  `dv/tests/cases/home_fau_known.list`. The limit is the snoop filter's update
-  port, which every miss of the FAU uses twice (`doc/home_architecture.rst`,
-  Miss latency under load, measured before the snoop filter's update hold of
-  this release). It is valid in 99% of the cycles and gives way to a lookup
-  in 15% of them. The fill beats that the FAU refuses in 15% of the cycles
-  are back-pressure from that port through the write-back channel and the
-  read-out of the FAU's victims. Deeper fill and write-back slices in the
-  FAU's agent were tried and moved the mean by about 0.001, within the spread
-  of the seeds.
 - M33 of `dv/mutants/home_mutants.tsv`, a waiter flag that the snoop filter's
   waiting list leaves set in a served slot, is caught by no test and is
   proved equivalent under an assumption on the waiting list's inputs: a
@@ -541,15 +527,17 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   over the size of a run. It can be laid out in submodule runs once its own
   logic is a module, its inner connections have budgets and its outbound
   part gets a core that holds 8,682 port bits (`doc/physical.rst`).
-- The snoop filter holds an update that writes the bank of the lookup in its
-  input register for one cycle, and the sweep now takes its bank ahead of a
-  lookup that skips the input register. The pipeline model `fau_home_pipe`
-  has neither (its banks go to the update write first, then the parked
-  lookup, the input register and the sweep), and no directed test drives the
-  held update. It is run by every test with traffic on one bank, most of all
-  `plug_perf_random_lines`, where the update port is refused in about 15% of
-  the cycles after a hold, with the snoop filter's checker bound, and the
-  three snoop filter proofs pass with it.
+- The snoop filter's updates wait in a four-slot queue, release their claim
+  as they are taken and give way once to the lookups of their bank, and the
+  sweep takes its bank ahead of a lookup that skips the input register. The
+  pipeline model `fau_home_pipe` has none of this (its banks go to the update
+  write first, then the parked lookup, the input register and the sweep). No
+  directed test fills the queue, and none makes the two cases that the queue
+  had to handle (`doc/design_review.rst`, HREV-5): an entry that claims a way
+  of another set while its own update still waits, and a waiting update that
+  names an agent being swept. The queue runs in every test with traffic,
+  `plug_perf_random_lines` most of all, with the snoop filter's checker and
+  its queue assertions bound, and the three snoop filter proofs pass with it.
 - Both home protocol models are small (three agents and two lines, one set
   of two ways), and leave out beats, memory order, the write buffer, the home
   reset and the order among several waiters of one set
