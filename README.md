@@ -434,8 +434,12 @@ size the snoop filter went from -190.4 ps to +209.9 ps of worst setup slack,
 ingress from -549.3 ps to -8.9 ps, on the request event at the budget it had
 before the register file's event flop, and the register file from -16.4 ps to
 +142.7 ps. The line table alone at the reduced size went from -27.3 ps to
-+84.8 ps. These runs are made by the flow's own make with `DESIGN_NAME` set to
-the unit and have no make target of the project.
++84.8 ps. With its update queue the snoop filter alone at the shipped size has
++201.0 ps and 74,070 cells with 64 macros, against 69,913 cells in the last
+`make synth-home`. Its worst path runs from the lookup input past the empty
+input register into the row address of a bank macro, and the worst path from
+the queue has +334.0 ps. These runs are made by the flow's own make with
+`DESIGN_NAME` set to the unit and have no make target of the project.
 
 ### Layout runs
 
