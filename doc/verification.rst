@@ -881,6 +881,21 @@ The snoop filter also has a unit testbench (``dv/unit/home_sf``) with its own
 reference of the arrays, claims and waiting lists and a stand-in for the line
 table.
 
+Three of its tests drive the meetings at the filter's bank arbitration, and
+every answer in them is checked against the testbench's reference. In
+``update_hold_one_set`` and ``update_hold_two_sets`` four entries that hold
+claims send an update each, back to back, while a hit, a miss and an
+allocating lookup of the same bank arrive one cycle before the updates, with
+them, or one or two cycles after them, in 32 rounds. The updates write the
+lookups' own set in the first test and another set of the same bank in the
+second. Both tests fail if no update is refused behind a held one, and the
+first also fails if no lookup is replayed, because the held update is a write
+of the set that its lookup has just read. In ``sweep_direct_lookup`` single
+lookups spread over the four banks arrive with the input register empty while
+a sweep runs. Each must reach its result at most four cycles after it was
+taken, one cycle more than past an idle bank, and the test fails if fewer than
+eight lookups ran during the sweep or none of them took the extra cycle.
+
 ``fau_home_fau_tb`` (``dv/home/plug``) plugs the FAU's RTL into the home as
 agent 0 through per-agent queues, with the home's memory model and other
 agents reading the FAU's lines. The FAU's own requesters, scoreboard and
@@ -1000,6 +1015,9 @@ transaction (``fau_home_cover``), the line table, ingress, the data path, the
 snoop filter and the register file, and only observe their signals. They are
 built into the home node's top-level testbench for coverage only, not into
 the unit testbench or the builds of ``make test``.
+Three points of the snoop filter's bank arbitration are cover properties of
+its bound checker (``fau_home_sf_chk``) instead, so that they are in every
+build, and the snoop filter unit testbench reaches them.
 ``dv/home_cover_points.txt`` lists the planned points and
 ``dv/home_cover_exclude.txt`` the excluded ones, which the FAU's rules govern:
 a planned point missing from the data, a point neither excluded nor reached,
@@ -1146,7 +1164,20 @@ Point                                 Module                          Reached wh
                                                                       entries active
 ``request_as_home_ready_rises``       ``fau_home_ingress_cover``      a request accepted in the cycle           line_zero_after_reset, reset_first_cycle
                                                                       ``home_ready`` rises
+``update_held_same_set``              ``fau_home_sf_chk``             an update is held for the lookup in the   update_hold_one_set, random (seeds 1 to
+                                                                      input register, which reads the same      3), random_reset
+                                                                      set
+``update_held_other_set``             ``fau_home_sf_chk``             the same with a lookup of another set of  update_hold_two_sets, random (seeds 1 to
+                                                                      the update's bank                         3), random_reset
+``sweep_ahead_of_lookup``             ``fau_home_sf_chk``             the sweep takes the bank of a new lookup  sweep_direct_lookup
+                                                                      that finds the input register empty
 ====================================  ==============================  ========================================  ========================================
+
+The three points of ``fau_home_sf_chk`` were added after the run of the
+figures above. The tests named for them are those that reached them when
+``home_sf.list`` was run on the coverage build of the snoop filter unit
+testbench. The top-level and FAU-plugged testbenches were not run on their
+coverage builds for them.
 
 The points of messages that wait when their agent's ready falls
 (``fau_home_skid_cover``, ``fau_home_ingress_wb_cover``,

@@ -30,26 +30,31 @@ module fau_home_sf_chk
     input logic [HOME_SF_BANKS-1:0][HOME_SF_WAYS-1:0] bank_tag_write,
     input logic [HOME_SF_BANKS-1:0][HOME_SF_WAYS-1:0] bank_vec_write,
 
-    input logic                   [    HOME_LTE-1:0]                  claim_valid,
-    input logic                   [    HOME_LTE-1:0][ HOME_SET_W-1:0] claim_set,
-    input logic                   [    HOME_LTE-1:0][ HOME_WAY_W-1:0] claim_way,
-    input logic                   [  HOME_LTE_W-1:0]                  l2_lte,
-    input home_way_e                                                  l2_kind,
-    input logic                   [HOME_SF_WAYS-1:0]                  way_free,
-    input logic                   [HOME_SF_WAYS-1:0]                  way_victim,
-    input home_sf_result_t                                            sf_table_result,
-    input logic                                                       l0_valid_q,
-    input logic                   [  HOME_LTE_W-1:0]                  l0_lte,
-    input logic                                                       l1_valid_q,
-    input logic                   [  HOME_LTE_W-1:0]                  l1_lte,
-    input logic                                                       park_valid_q,
-    input logic                   [  HOME_LTE_W-1:0]                  park_lte,
-    input logic                   [    HOME_LTE-1:0]                  wait_valid,
-    input logic                   [    HOME_LTE-1:0]                  wait_busy,
-    input logic                   [    HOME_LTE-1:0]                  wait_waiter,
-    input logic                   [    HOME_LTE-1:0]                  wait_runnable,
-    input logic                   [    HOME_LTE-1:0]                  wait_grant,
-    input logic                                                       wait_issue_ready
+    input logic            [     HOME_LTE-1:0]                   claim_valid,
+    input logic            [     HOME_LTE-1:0][  HOME_SET_W-1:0] claim_set,
+    input logic            [     HOME_LTE-1:0][  HOME_WAY_W-1:0] claim_way,
+    input logic            [   HOME_LTE_W-1:0]                   l2_lte,
+    input home_way_e                                             l2_kind,
+    input logic            [ HOME_SF_WAYS-1:0]                   way_free,
+    input logic            [ HOME_SF_WAYS-1:0]                   way_victim,
+    input home_sf_result_t                                       sf_table_result,
+    input logic                                                  l0_valid_q,
+    input logic            [   HOME_LTE_W-1:0]                   l0_lte,
+    input logic            [  HOME_LINE_W-1:0]                   l0_line,
+    input logic                                                  l1_valid_q,
+    input logic            [   HOME_LTE_W-1:0]                   l1_lte,
+    input logic                                                  park_valid_q,
+    input logic            [   HOME_LTE_W-1:0]                   park_lte,
+    input logic            [     HOME_LTE-1:0]                   wait_valid,
+    input logic            [     HOME_LTE-1:0]                   wait_busy,
+    input logic            [     HOME_LTE-1:0]                   wait_waiter,
+    input logic            [     HOME_LTE-1:0]                   wait_runnable,
+    input logic            [     HOME_LTE-1:0]                   wait_grant,
+    input logic                                                  wait_issue_ready,
+    input logic            [HOME_SF_BANKS-1:0]                   sweep_bank_free,
+    input logic            [HOME_SF_BANKS-1:0]                   sweep_bank_read,
+    input logic            [HOME_SF_BANKS-1:0][HOME_SF_WAYS-1:0] sweep_bank_tag_write,
+    input logic            [HOME_SF_BANKS-1:0][HOME_SF_WAYS-1:0] sweep_bank_vec_write
 );
 
   // line table side of the handshakes
@@ -132,19 +137,19 @@ module fau_home_sf_chk
   else $error("a hit claimed a way it did not hit");
 
   // lookups the table has open, and the waiters among them in the order they were told to wait
-  logic [HOME_LTE-1:0]                  open_q;
-  logic [HOME_LTE-1:0]                  alloc_q;
-  logic [HOME_LTE-1:0]                  joined_q;
-  logic [HOME_LTE-1:0][ HOME_SET_W-1:0] set_q;
-  logic [HOME_LTE-1:0][  HOME_LTE-1:0]  older_q;
-  logic [HOME_LTE-1:0][           2:0]  places;
-  logic                                 result_final;
-  logic                                 result_join;
-  logic                                 result_way;
-  logic                                 way_past_waiter;
+  logic [HOME_LTE-1:0]                 open_q;
+  logic [HOME_LTE-1:0]                 alloc_q;
+  logic [HOME_LTE-1:0]                 joined_q;
+  logic [HOME_LTE-1:0][HOME_SET_W-1:0] set_q;
+  logic [HOME_LTE-1:0][  HOME_LTE-1:0] older_q;
+  logic [HOME_LTE-1:0][           2:0] places;
+  logic                                result_final;
+  logic                                result_join;
+  logic                                result_way;
+  logic                                way_past_waiter;
   localparam int unsigned PASS_W = HOME_LTE_W + 1;
 
-  logic [HOME_LTE-1:0][  PASS_W-1:0] passed_q;
+  logic [HOME_LTE-1:0][PASS_W-1:0] passed_q;
 
   assign result_final = sf_table_result_valid &&
       !(alloc_q[sf_table_result.lte] && (sf_table_result.kind == HOME_WAY_NONE));
@@ -232,6 +237,55 @@ module fau_home_sf_chk
     else $error("parked lookup of entry %0d passed over too often", e);
   end
 
+  // bank meetings of the lookup, update and sweep paths
+  logic [HOME_BANK_W-1:0] update_bank;
+  logic [HOME_BANK_W-1:0] lookup_bank;
+  logic [HOME_BANK_W-1:0] l0_bank;
+  logic                   update_held;
+  logic                   update_same_set;
+  logic                   held_same_set_q;
+  logic                   held_other_set_q;
+  logic [ HOME_LTE_W-1:0] held_lte_q;
+  logic                   sweep_takes_bank;
+
+  assign update_bank = home_bank(table_sf_update.line);
+  assign lookup_bank = home_bank(table_sf_lookup.line);
+  assign l0_bank = home_bank(l0_line);
+  assign update_same_set = home_set(table_sf_update.line) == home_set(l0_line);
+
+  // an update taken in a cycle in which its bank is read cannot write it before the next cycle
+  assign update_held = table_sf_update_valid && sf_table_update_ready && table_sf_update.write &&
+      l0_valid_q && (l0_bank == update_bank) && bank_read[update_bank];
+
+  assign sweep_takes_bank = sweep_bank_free[lookup_bank] && (sweep_bank_read[lookup_bank] ||
+      (sweep_bank_tag_write[lookup_bank] != '0) || (sweep_bank_vec_write[lookup_bank] != '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_same_set_q  <= 1'b0;
+      held_other_set_q <= 1'b0;
+    end else begin
+      held_same_set_q  <= update_held && update_same_set;
+      held_other_set_q <= update_held && !update_same_set;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_held) held_lte_q <= l0_lte;
+  end
+
+  update_held_same_set :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    held_same_set_q && l1_valid_q && (l1_lte == held_lte_q));
+
+  update_held_other_set :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    held_other_set_q && l1_valid_q && (l1_lte == held_lte_q));
+
+  sweep_ahead_of_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    table_sf_lookup_valid && sf_table_lookup_ready && !l0_valid_q && sweep_takes_bank);
+
 endmodule
 
 bind fau_home_sf fau_home_sf_chk u_fau_home_sf_chk (
@@ -271,6 +325,7 @@ bind fau_home_sf fau_home_sf_chk u_fau_home_sf_chk (
     .sf_table_result            (sf_table_result),
     .l0_valid_q                 (l0_valid_q),
     .l0_lte                     (l0_q.lte),
+    .l0_line                    (l0_q.line),
     .l1_valid_q                 (l1_valid_q),
     .l1_lte                     (l1_lte_q),
     .park_valid_q               (park_valid_q),
@@ -280,5 +335,9 @@ bind fau_home_sf fau_home_sf_chk u_fau_home_sf_chk (
     .wait_waiter                (u_wait.wait_q),
     .wait_runnable              (u_wait.runnable),
     .wait_grant                 (u_wait.issue_gnt),
-    .wait_issue_ready           (u_wait.issue_ready)
+    .wait_issue_ready           (u_wait.issue_ready),
+    .sweep_bank_free            (u_sweep.bank_free),
+    .sweep_bank_read            (u_sweep.bank_read),
+    .sweep_bank_tag_write       (u_sweep.bank_tag_write),
+    .sweep_bank_vec_write       (u_sweep.bank_vec_write)
 );

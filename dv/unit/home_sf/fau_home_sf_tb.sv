@@ -129,6 +129,9 @@ module fau_home_sf_tb;
     int unsigned                       count_give_backs;
     int unsigned                       count_replays;
     int unsigned                       count_sweep_cycles;
+    int unsigned                       count_refusals;
+    int unsigned                       count_sweeps_done;
+    logic            [HOME_AGENTS-1:0] last_done_mask;
 
     function void error(string text);
       if (errors < 20) $display("ERROR cycle %0d: %s", cycle, text);
@@ -600,6 +603,11 @@ module fau_home_sf_tb;
       env.m_pending_alloc[table_sf_lookup.lte] = table_sf_lookup.alloc;
     end
     if (dut.l2_replay) env.count_replays++;
+    if (sf_ingress_sweep_done_valid) begin
+      env.count_sweeps_done++;
+      env.last_done_mask = sf_ingress_sweep_done_mask;
+    end
+    if (sf_regs_init_done && table_sf_update_valid && !sf_table_update_ready) env.count_refusals++;
     mask_seen = ingress_sweep_mask;
     env.table_cycle();
     @(posedge clk);
@@ -637,9 +645,21 @@ module fau_home_sf_tb;
   endtask
 
   // reset and clearing, checked against the ready rise of the home node
-  localparam string ALL_TESTS[11] = '{
-      "random", "random_reset", "alloc_pair", "waiters", "waiters_other_sets", "waiter_join_stream",
-      "waiter_again", "replay", "sweep", "sweep_race", "clear"
+  localparam string ALL_TESTS[14] = '{
+      "random",
+      "random_reset",
+      "alloc_pair",
+      "waiters",
+      "waiters_other_sets",
+      "waiter_join_stream",
+      "waiter_again",
+      "replay",
+      "sweep",
+      "sweep_race",
+      "clear",
+      "update_hold_one_set",
+      "update_hold_two_sets",
+      "sweep_direct_lookup"
   };
 
   task automatic run_test(string name);
@@ -655,6 +675,9 @@ module fau_home_sf_tb;
       "waiter_join_stream": test_waiter_join_stream();
       "waiter_again": test_waiter_again();
       "clear": test_clear();
+      "update_hold_one_set": test_update_hold(1'b0);
+      "update_hold_two_sets": test_update_hold(1'b1);
+      "sweep_direct_lookup": test_sweep_direct_lookup();
       default: env.error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -872,8 +895,12 @@ module fau_home_sf_tb;
       start = env.cycle;
       while (env.result_count[lte] == 0 && env.cycle - start < 100) step();
       if (env.cycle - start > 3) begin
-        env.error($sformatf("lookup of set %0d took %0d cycles from acceptance to result beside the waiters of set %0d, expected 3",
-                            (set + HOME_SF_BANKS * (i + 1)) % HOME_SF_SETS, env.cycle - start, set));
+        env.error($sformatf(
+                  "lookup of set %0d took %0d cycles from acceptance to result beside the waiters of set %0d, expected 3",
+                  (set + HOME_SF_BANKS * (i + 1)) % HOME_SF_SETS,
+                  env.cycle - start,
+                  set
+                  ));
       end
       run(2);
     end
@@ -918,14 +945,17 @@ module fau_home_sf_tb;
         if (seen[lte] && !answered[lte] && env.result_count[lte] != 0) begin
           answered[lte] = 1'b1;
           if (env.cycle - accepted[lte] > 3) begin
-            env.error($sformatf("lookup %0d behind a joining waiter took %0d cycles from acceptance to result, expected 3",
-                                lte, env.cycle - accepted[lte]));
+            env.error($sformatf(
+                      "lookup %0d behind a joining waiter took %0d cycles from acceptance to result, expected 3",
+                      lte,
+                      env.cycle - accepted[lte]
+                      ));
           end
         end
       end
     end
     for (int i = 0; i < 12; i++) begin
-      if (env.result_count[12 + i] != 1) env.error($sformatf("lookup %0d got no result", 12 + i));
+      if (env.result_count[12+i] != 1) env.error($sformatf("lookup %0d got no result", 12 + i));
     end
     if (env.result_count[8] != 1 || env.last_result[8].kind != HOME_WAY_NONE)
       env.error("the lookup of the full set was not told to wait");
@@ -984,20 +1014,25 @@ module fau_home_sf_tb;
         end
       endcase
       waiting = env.m_wait_list[set].size();
-      served = env.count_second;
+      served  = env.count_second;
       foreach (freed[i]) env.give_back(freed[i]);
       start = env.cycle;
       while (env.cycle - start < 200 && !(env.update_queue.size() == 0 &&
              env.entries[freed[0]].state == LT_IDLE && env.entries[freed[$]].state == LT_IDLE))
-        step();
+      step();
       run(SETTLE_CYCLES);
       // every freed way goes to a waiter while waiters are left; a lookup still in flight at the
       // give-back can join and be served too
       expect_served = (freed.size() < waiting) ? freed.size() : waiting;
       if (env.count_second - served < expect_served || env.count_second - served > freed.size())
       begin
-        env.error($sformatf("%0d ways freed with %0d waiters in set %0d, %0d waiters served",
-                            freed.size(), waiting, set, env.count_second - served));
+        env.error($sformatf(
+                  "%0d ways freed with %0d waiters in set %0d, %0d waiters served",
+                  freed.size(),
+                  waiting,
+                  set,
+                  env.count_second - served
+                  ));
       end
       foreach (freed[i]) begin
         env.entries[freed[i]].keep = 1'b1;
@@ -1018,8 +1053,7 @@ module fau_home_sf_tb;
       env.entries[e].keep = 1'b0;
       drain("waiter_again, lookups alone");
     end
-    if (env.count_second < 40)
-      env.error($sformatf("only %0d waiters served", env.count_second));
+    if (env.count_second < 40) env.error($sformatf("only %0d waiters served", env.count_second));
   endtask
 
   // a way of the set is cleared while a lookup of the set is between read and compare
@@ -1150,6 +1184,198 @@ module fau_home_sf_tb;
     end
   endtask
 
+  // end the open lookups of the entries as each reaches its way, the closing ones with a write
+  task automatic settle_entries(int picked[$], int closing, string what);
+    int unsigned start;
+    bit busy;
+    start = env.cycle;
+    do begin
+      busy = 1'b0;
+      foreach (picked[i]) begin
+        if (env.entries[picked[i]].state == LT_HOLD) begin
+          if (picked[i] == closing) env.close(picked[i], env.owned_by($urandom_range(0, 63)));
+          else env.give_back(picked[i]);
+        end
+        if (env.entries[picked[i]].state != LT_IDLE) busy = 1'b1;
+      end
+      if (busy) step();
+    end while (busy && env.cycle - start < DRAIN_LIMIT);
+    if (busy) env.error($sformatf("%s: entries still busy after %0d cycles", what, DRAIN_LIMIT));
+  endtask
+
+  // a valid way of the set that no entry claims, as the reference holds it
+  function automatic logic [HOME_LINE_W-1:0] unclaimed_line(int set, int tag);
+    for (int w = 0; w < HOME_SF_WAYS; w++) begin
+      if (env.m_state[set][w] != HOME_SF_INVALID && !env.claimed_by_other(set, w, -1))
+        return env.m_line[set][w];
+    end
+    return env.make_line(set, tag);
+  endfunction
+
+  // a hit, a miss and an allocating lookup, back to back
+  task automatic push_round(int set, int general, int tag);
+    env.push_lookup(HOME_LTE_WB_FIRST, unclaimed_line(set, tag), 1'b0);
+    env.push_lookup(HOME_LTE_WB_FIRST + 1, env.make_line(set, tag + 1), 1'b0);
+    env.push_lookup(general, env.make_line(set, tag + 2), 1'b1);
+  endtask
+
+  // updates of one bank arrive back to back with lookups of the same bank, either on the
+  // lookups' own set or on another set of the bank, so that updates wait in the hold register
+  task automatic test_update_hold(bit other_set);
+    localparam int UPDATERS = 4;
+    localparam int ROUNDS = 32;
+    int lookup_set;
+    int update_set;
+    int tag;
+    int offset;
+    int general;
+    int picked[$];
+    int unsigned refusals;
+    int unsigned replays;
+    lookup_set = $urandom_range(0, HOME_SF_SETS - 1);
+    update_set = lookup_set;
+    if (other_set) begin
+      update_set = (lookup_set + HOME_SF_BANKS * $urandom_range(1, HOME_SF_ROWS - 1)) %
+          HOME_SF_SETS;
+    end
+
+    // lines to hit in the lookup set, and the ways that the updates write
+    for (int w = 0; w < 4; w++) begin
+      install(0, env.make_line(lookup_set, 200 + w), env.shared_by(w, w + 20));
+    end
+    for (int u = 0; u < UPDATERS; u++) claim(u, env.make_line(update_set, 300 + u), 1'b1);
+    refusals = env.count_refusals;
+    replays = env.count_replays;
+
+    tag = 400;
+    for (int round = 0; round < ROUNDS; round++) begin
+      // the lookups come one cycle ahead of the updates, with them, or up to two cycles later
+      offset  = round % 4 - 1;
+      general = UPDATERS + round % (HOME_LTE_GEN - UPDATERS);
+      picked.delete();
+      picked.push_back(HOME_LTE_WB_FIRST);
+      picked.push_back(HOME_LTE_WB_FIRST + 1);
+      picked.push_back(general);
+      foreach (picked[i]) env.entries[picked[i]].keep = 1'b1;
+      if (offset < 0) begin
+        push_round(lookup_set, general, tag);
+        step();
+      end
+      for (int u = 0; u < UPDATERS; u++) begin
+        env.push_update(u, env.entries[u].line, env.entries[u].way, 1'b1, 1'b0, env.random_entry(),
+                        ACT_NONE);
+      end
+      if (offset >= 0) begin
+        run(offset);
+        push_round(lookup_set, general, tag);
+      end
+      tag += 3;
+      settle_entries(picked, general, "update hold round");
+      foreach (picked[i]) env.entries[picked[i]].keep = 1'b0;
+    end
+    refusals = env.count_refusals - refusals;
+    replays  = env.count_replays - replays;
+    $display("PERF update hold: %0d update refusals, %0d replays", refusals, replays);
+
+    // a held update blocks the next one, and on the lookup's own set its write replays it
+    if (refusals == 0) env.error("no update was refused behind a held update");
+    if (!other_set && replays == 0) env.error("no lookup was replayed by a held update of its set");
+
+    for (int u = 0; u < UPDATERS; u++) env.entries[u].keep = 1'b0;
+    for (int u = 0; u < UPDATERS; u++) env.give_back(u);
+    drain("update hold");
+  endtask
+
+  // single lookups of every bank arrive with the input register empty while a sweep runs, so
+  // that the sweep takes their bank first and each waits one cycle in the input register
+  task automatic test_sweep_direct_lookup();
+    localparam int LINES = 2 * HOME_SF_BANKS;
+    int sets[LINES];
+    int pick;
+    int lte;
+    int picked[$];
+    int unsigned start;
+    int unsigned accepted;
+    int unsigned took;
+    int results;
+    int kind;
+    int sweeps;
+    int unsigned lookups;
+    int unsigned delayed;
+    bit alloc;
+    logic [HOME_LINE_W-1:0] line;
+    logic [HOME_AGENTS-1:0] mask;
+    mask = '0;
+    mask[5] = 1'b1;
+    mask[33] = 1'b1;
+
+    // every line keeps an agent outside the mask, so the sweep leaves it valid
+    for (int i = 0; i < LINES; i++) begin
+      sets[i] = i % HOME_SF_BANKS + HOME_SF_BANKS * $urandom_range(0, HOME_SF_ROWS - 1);
+      install(0, env.make_line(sets[i], 2 * i), env.shared_by(5, 9 + i));
+      install(0, env.make_line(sets[i], 2 * i + 1), env.owned_by(40 + i));
+    end
+
+    ingress_sweep_mask = mask;
+    sweeps = env.count_sweeps_done;
+    start = env.cycle;
+    while (!sf_regs_sweep_busy && env.cycle - start < 10) step();
+    if (!sf_regs_sweep_busy) env.error("sweep did not start");
+    lookups = 0;
+    delayed = 0;
+    while (env.count_sweeps_done == sweeps && env.cycle - start < 4 * HOME_SF_ROWS + 200) begin
+      pick  = $urandom_range(0, LINES - 1);
+      alloc = ($urandom_range(0, 3) == 0);
+      kind  = $urandom_range(0, 2);
+      case (kind)
+        0: line = env.make_line(sets[pick], 2 * pick);
+        1: line = env.make_line(sets[pick], 2 * pick + 1);
+        default: line = env.make_line(sets[pick], 100 + lookups);
+      endcase
+      lte = alloc ? 0 : HOME_LTE_WB_FIRST;
+      env.entries[lte].keep = 1'b1;
+      results = env.result_count[lte];
+      env.push_lookup(lte, line, alloc);
+      while (!env.m_pending[lte] && env.result_count[lte] == results) step();
+      accepted = env.cycle;
+      while (env.result_count[lte] == results && env.cycle - accepted < 100) step();
+      took = env.cycle - accepted;
+      lookups++;
+      if (took == 4) delayed++;
+      if (took > 4) begin
+        env.error($sformatf(
+                  "lookup of set %0d took %0d cycles from acceptance to result beside the sweep, expected at most 4",
+                  sets[pick],
+                  took
+                  ));
+      end
+      picked.delete();
+      picked.push_back(lte);
+      settle_entries(picked, -1, "sweep lookup");
+      env.entries[lte].keep = 1'b0;
+      run($urandom_range(0, 3));
+    end
+    if (env.count_sweeps_done != sweeps + 1) env.error("sweep did not end once");
+    if (env.last_done_mask != mask) env.error("sweep reported another mask");
+    env.model_sweep(mask);
+    ingress_sweep_mask = '0;
+    run(SETTLE_CYCLES);
+    $display("PERF sweep lookups: %0d, %0d of them one cycle late", lookups, delayed);
+    if (lookups < 8) env.error($sformatf("only %0d lookups during the sweep", lookups));
+    if (delayed == 0) env.error("no lookup waited for the sweep");
+
+    // read every line back without the mask
+    for (int i = 0; i < LINES; i++) begin
+      for (int t = 0; t < 2; t++) begin
+        claim(HOME_LTE_WB_FIRST, env.make_line(sets[i], 2 * i + t), 1'b0);
+        if (env.last_result[HOME_LTE_WB_FIRST].kind != HOME_WAY_HIT)
+          env.error($sformatf("line %0d of set %0d lost by the sweep", t, sets[i]));
+        env.entries[HOME_LTE_WB_FIRST].keep = 1'b0;
+        drain("sweep read-back");
+      end
+    end
+  endtask
+
   // everything is gone after a reset
   task automatic test_clear();
     test_alloc_pair();
@@ -1180,6 +1406,8 @@ module fau_home_sf_tb;
     env.count_evictions = 0;
     env.count_give_backs = 0;
     env.count_replays = 0;
+    env.count_refusals = 0;
+    env.count_sweeps_done = 0;
     env.traffic_on = 1'b0;
     env.alloc_free_traffic = 1'b0;
     ingress_sweep_mask = '0;

@@ -376,6 +376,7 @@ the agents' states, every fill checked, every request answered once).
 | Channel readies from flops: request and CompAck skid queues and a write-back beat queue in ingress, write-back headers queued in the data path | `request_buffer_full`, `write_buffer_full`, `rand_mem_backpressure`, every random test |
 | Every row of the grant table (ReadShared and ReadOwn against no holder, sharers, another owner with hit or miss, the requester as owner) | `grant_*` (12 tests) |
 | Snoop filter of 4,096 entries (512 sets of 8 ways) in 64 `fakeram7_128x64` macros through the wrapper, four banks, pseudo-LRU, claims, stale-read replay, oldest-first waiting allocations | `sf_same_set_consecutive`, `sf_same_set_full`, `sf_set_all_busy`, `sf_waiters_other_sets`, `set_zero_after_reset`, `rand_one_set`, `dv/unit/home_sf` |
+| Snoop filter bank arbitration: an update held for one cycle behind the lookup in the input register, on that lookup's set or another set of its bank, and the sweep taking a bank ahead of a lookup past the empty input register | `update_hold_one_set`, `update_hold_two_sets`, `sweep_direct_lookup` (`dv/unit/home_sf`) |
 | Snoop filter evictions of owned and shared lines, with the owner's write-back crossing the eviction's snoop, and the eviction pool | `evict_owned`, `evict_shared`, `sf_evict_owned`, `sf_evict_shared`, `evict_owned_crossing_wb`, `evict_pool_empty` |
 | Write-backs that join a transaction, overtake their CompAck or take a write-back pool entry, with the recorded entry judging them | `wb_overtakes_compack`, `owner_rerequest_before_wb`, `owner_rerequest_behind`, `general_pool_full_wb`, `wb_pool_full`, `grant_owned_own_miss` |
 | Snoop engine: fan-out to every holder, one snoop per cycle, per-agent fabric readies, response checks and hit data capture | `readown_many_sharers`, `grant_owned_shared_hit_keep`, `snoop_full_queues`, `rand_64_agents` |
@@ -545,11 +546,12 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   input register for one cycle, and the sweep now takes its bank ahead of a
   lookup that skips the input register. The pipeline model `fau_home_pipe`
   has neither (its banks go to the update write first, then the parked
-  lookup, the input register and the sweep), and no directed test drives the
-  held update. It is run by every test with traffic on one bank, most of all
-  `plug_perf_random_lines`, where the update port is refused in about 15% of
-  the cycles after a hold, with the snoop filter's checker bound, and the
-  three snoop filter proofs pass with it.
+  lookup, the input register and the sweep). Both are driven by directed
+  tests of the snoop filter's unit testbench (`update_hold_one_set`,
+  `update_hold_two_sets`, `sweep_direct_lookup`) and by every test with
+  traffic on one bank, most of all `plug_perf_random_lines`, where the update
+  port is refused in about 15% of the cycles after a hold, with the snoop
+  filter's checker bound, and the three snoop filter proofs pass with it.
 - Both home protocol models are small (three agents and two lines, one set
   of two ways), and leave out beats, memory order, the write buffer, the home
   reset and the order among several waiters of one set
