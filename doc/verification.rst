@@ -902,6 +902,15 @@ agents reading the FAU's lines. The FAU's own requesters, scoreboard and
 reference model run unchanged, and an observer keeps the last value of every
 line that reached the home and checks every fill against it.
 
+``plug_perf_random_lines`` measures over a window of 10,000 operations, from
+the 2,000th response of its 12,000 to the last. Its figure is computed only
+if the window holds at least 10,000 operations over more than zero cycles and
+the FAU's ReadOwns accepted by the home during the window come to at least
+0.90 per operation, so that nearly every operation is a miss, as the
+requirement's traffic is. Otherwise the test fails. It prints the window
+(``plug_perf_random_lines_window``) and the ReadOwns per operation
+(``plug_perf_random_lines_misses``) in every run.
+
 Failing cases that are kept as known issues are in
 ``dv/tests/cases/home_known.list`` and ``dv/tests/cases/home_fau_known.list``.
 ``make test`` runs them and reports their results without counting them.

@@ -216,8 +216,16 @@ class plug_tests;
   endtask
 
   task perf_random_lines();
+    localparam int WINDOW_FIRST = 2000;
+    localparam int WINDOW_OPS = 10000;
+    localparam real MISS_FLOOR = 0.90;
     traffic_profile p = lines_profile(8192);
-    int total = 12000;
+    int total = WINDOW_FIRST + WINDOW_OPS;
+    longint readowns_open;
+    longint readowns_close;
+    longint window_cycles;
+    bit window_closed;
+    real misses;
     real value;
     p.words = 4;
     start();
@@ -225,23 +233,48 @@ class plug_tests;
     env.add_requesters(32, total / 32, 8, p);
     fork
       begin
-        while (env.rsp_times.size() < 2000) env.cycles(1);
+        while (env.rsp_times.size() < WINDOW_FIRST) env.cycles(1);
         home.port.perf_window = 1'b1;
+        readowns_open = home.readowns;
         while (env.rsp_times.size() < total) env.cycles(1);
         home.port.perf_window = 1'b0;
+        readowns_close = home.readowns;
+        window_closed = 1;
       end
     join_none
     env.wait_traffic();
+    env.cycles(2);
     $display("INFO  %0d ReadOwns, %0.1f trackers busy on average", home.readowns,
              real'(home.tracker_cycles) / real'(home.busy_cycles));
     $display("INFO  %s", home.waits());
-    if (env.rsp_times.size() < total) begin
+    if (env.rsp_times.size() < total || !window_closed) begin
       tb_report::error("too few responses for the measurement");
     end else begin
-      value = real'(total - 2000) / real'(env.rsp_times[total-1] - env.rsp_times[1999]);
-      $display("PERF plug_perf_random_lines=%0.3f", value);
-      if (value < 0.45)
-        tb_report::error($sformatf("%0.3f operations per cycle, below the target of 0.45", value));
+      // the window and its misses are judged before the figure is
+      window_cycles = env.rsp_times[total-1] - env.rsp_times[WINDOW_FIRST-1];
+      misses = real'(readowns_close - readowns_open) / real'(total - WINDOW_FIRST);
+      $display("PERF plug_perf_random_lines_window=%0d ops in %0d cycles", total - WINDOW_FIRST,
+               window_cycles);
+      $display("PERF plug_perf_random_lines_misses=%0.3f", misses);
+      if (total - WINDOW_FIRST < WINDOW_OPS || window_cycles <= 0) begin
+        tb_report::error($sformatf(
+                         "measuring window of %0d operations in %0d cycles, at least %0d operations needed",
+                         total - WINDOW_FIRST,
+                         window_cycles,
+                         WINDOW_OPS
+                         ));
+      end else if (misses < MISS_FLOOR) begin
+        tb_report::error($sformatf(
+                         "%0.3f ReadOwns per operation in the window, below the floor of %0.2f",
+                         misses,
+                         MISS_FLOOR
+                         ));
+      end else begin
+        value = real'(total - WINDOW_FIRST) / real'(window_cycles);
+        $display("PERF plug_perf_random_lines=%0.3f", value);
+        if (value < 0.45)
+          tb_report::error($sformatf("%0.3f operations per cycle, below the target of 0.45", value));
+      end
     end
     finish();
   endtask

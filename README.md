@@ -387,7 +387,7 @@ the agents' states, every fill checked, every request answered once).
 | Home reset with every agent, `home_ready` 136 cycles after the release | `reset_home_mid_traffic`, `reset_first_cycle`, `line_zero_after_reset` |
 | Protocol errors logged (eight entries, lost count, interrupt), the message dropped | `err_opcode`, `err_not_ready`, `err_ack`, `err_wb_owner`, `err_wb_beat`, `err_snp_id`, `err_snp_agent`, `err_snp_beat`, `err_log_overflow`, `err_log_same_cycle`, `err_lost_saturates` |
 | APB4 register file with counters, described for software in `sw/fau_home_regs.h` | `regs_reset_values`, `regs_access`, `regs_counters` |
-| The FAU's RTL plugged in as agent 0 with its own reference model, beside other agents, and a monitor of where its misses spend their cycles | `plug_directed_amoadd`, `plug_rand_atomics`, `plug_shared_readers`, `plug_idle_fill_latency`, `plug_perf_random_lines` (`dv/tests/cases/home_fau.list`) |
+| The FAU's RTL plugged in as agent 0 with its own reference model, beside other agents, a monitor of where its misses spend their cycles, and the random-lines figure taken only over a whole window of nearly all misses | `plug_directed_amoadd`, `plug_rand_atomics`, `plug_shared_readers`, `plug_idle_fill_latency`, `plug_perf_random_lines` (`dv/tests/cases/home_fau.list`) |
 
 Bound checkers in `rtl/chk/fau_home_*` run in every test: one per unit and
 `fau_home_top_chk` on every port of the block. Seven SymbiYosys proofs at the
