@@ -209,12 +209,19 @@ usable line-table entries cannot do against eight ways.
 The home node's general pool has eight entries at reduced size, as many as a
 snoop filter set has ways. ``set_zero_after_reset`` holds the CompAcks of all
 eight lines of set 0 in the shipped build, but of six at reduced size, where
-the other two end one at a time in the one entry left over. Three tests of
-``dv/tests/cases/home.list`` cannot pass at reduced size because they rest on
-the shipped pool. ``sf_waiters_other_sets`` and ``reset_queued_victim`` keep
-more transactions open at once than eight entries can hold, and
-``perf_random_grants`` measures a throughput target that rests on the 48
-general entries.
+the other two end one at a time in the one entry left over.
+``reset_queued_victim`` first holds ten general entries with lines of other
+sets, so that the transaction whose queued request is skipped runs in an
+entry that the eight later requests of the full set do not reach. At reduced
+size it holds one entry less than the general pool (seven), and the last of
+the eight requests then runs in that transaction's entry.
+
+Two tests of ``dv/tests/cases/home.list`` cannot pass at reduced size because
+they rest on the shipped pool. ``sf_waiters_other_sets`` holds every way of a
+set with a transaction waiting for its CompAck, adds three transactions that
+wait for a way and then one request of another set at a time, twelve general
+entries where eight exist. ``perf_random_grants`` measures a throughput
+target that rests on the 48 general entries.
 
 Mutants
 -------

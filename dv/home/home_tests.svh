@@ -1528,9 +1528,11 @@ class home_tests;
     home_request stale;
     home_request busy[$];
     home_request last;
+    int low_count = (HOME_LTE_GEN > 10) ? 10 : int'(HOME_LTE_GEN) - 1;
 
-    // the grant runs in a high line table entry, which later requests do not reach
-    for (int i = 0; i < 10; i++) begin
+    // the grant runs in a high line table entry, which later requests do not reach; the reduced
+    // pool leaves room for seven low requests only, so there the last request reuses that entry
+    for (int i = 0; i < low_count; i++) begin
       env.agents[40+i].hold_acks = 1;
       low.push_back(env.agents[40+i].request(BASE + 42'h101 + line_t'(i % 3) + line_t'(i / 3) * 42'h4,
                                              HOME_OP_READ_OWN));
@@ -1551,7 +1553,7 @@ class home_tests;
     env.agents[2].write(line);
     env.cycles(300);
     if (stale.filled) home_report::error("the request of a reset agent was filled");
-    for (int i = 0; i < 10; i++) env.agents[40+i].release_all();
+    for (int i = 0; i < low_count; i++) env.agents[40+i].release_all();
     settle(100);
 
     // every other way of the set is held by a transaction waiting for its CompAck
