@@ -427,6 +427,7 @@ the agents' states, every fill checked, every request answered once).
 | Channel readies from flops: request and CompAck skid queues and a write-back beat queue in ingress, write-back headers queued in the data path | `request_buffer_full`, `write_buffer_full`, `rand_mem_backpressure`, every random test |
 | Every row of the grant table (ReadShared and ReadOwn against no holder, sharers, another owner with hit or miss, the requester as owner) | `grant_*` (12 tests) |
 | Snoop filter of 4,096 entries (512 sets of 8 ways) in 64 `fakeram7_128x64` macros through the wrapper, four banks, pseudo-LRU, claims, stale-read replay, oldest-first waiting allocations | `sf_same_set_consecutive`, `sf_same_set_full`, `sf_set_all_busy`, `sf_waiters_other_sets`, `set_zero_after_reset`, `rand_one_set`, `dv/unit/home_sf` |
+| Snoop filter bank arbitration: an update held for one cycle behind the lookup in the input register, on that lookup's set or another set of its bank, and the sweep taking a bank ahead of a lookup past the empty input register | `update_hold_one_set`, `update_hold_two_sets`, `sweep_direct_lookup` (`dv/unit/home_sf`) |
 | Snoop filter evictions of owned and shared lines, with the owner's write-back crossing the eviction's snoop, and the eviction pool | `evict_owned`, `evict_shared`, `sf_evict_owned`, `sf_evict_shared`, `evict_owned_crossing_wb`, `evict_pool_empty` |
 | Write-backs that join a transaction, overtake their CompAck or take a write-back pool entry, with the recorded entry judging them | `wb_overtakes_compack`, `owner_rerequest_before_wb`, `owner_rerequest_behind`, `general_pool_full_wb`, `wb_pool_full`, `grant_owned_own_miss` |
 | Snoop engine: fan-out to every holder, one snoop per cycle, per-agent fabric readies, response checks and hit data capture | `readown_many_sharers`, `grant_owned_shared_hit_keep`, `snoop_full_queues`, `rand_64_agents` |
@@ -437,7 +438,7 @@ the agents' states, every fill checked, every request answered once).
 | Home reset with every agent, `home_ready` 136 cycles after the release | `reset_home_mid_traffic`, `reset_first_cycle`, `line_zero_after_reset` |
 | Protocol errors logged (eight entries, lost count, interrupt), the message dropped | `err_opcode`, `err_not_ready`, `err_ack`, `err_wb_owner`, `err_wb_beat`, `err_snp_id`, `err_snp_agent`, `err_snp_beat`, `err_log_overflow`, `err_log_same_cycle`, `err_lost_saturates` |
 | APB4 register file with counters, described for software in `sw/fau_home_regs.h` | `regs_reset_values`, `regs_access`, `regs_counters` |
-| The FAU's RTL plugged in as agent 0 with its own reference model, beside other agents, and a monitor of where its misses spend their cycles | `plug_directed_amoadd`, `plug_rand_atomics`, `plug_shared_readers`, `plug_idle_fill_latency`, `plug_perf_random_lines` (`dv/tests/cases/home_fau.list`) |
+| The FAU's RTL plugged in as agent 0 with its own reference model, beside other agents, a monitor of where its misses spend their cycles, and the random-lines figure taken only over a whole window of nearly all misses | `plug_directed_amoadd`, `plug_rand_atomics`, `plug_shared_readers`, `plug_idle_fill_latency`, `plug_perf_random_lines` (`dv/tests/cases/home_fau.list`) |
 
 Bound checkers in `rtl/chk/fau_home_*` run in every test: one per unit and
 `fau_home_top_chk` on every port of the block. Seven SymbiYosys proofs at the
