@@ -900,9 +900,10 @@ claims send an update each, back to back, while a hit, a miss and an
 allocating lookup of the same bank arrive one cycle before the updates, with
 them, or one or two cycles after them, in 32 rounds. The updates write the
 lookups' own set in the first test and another set of the same bank in the
-second. Both tests fail if no update is refused behind a held one, and the
-first also fails if no lookup is replayed, because the held update is a write
-of the set that its lookup has just read. In ``sweep_direct_lookup`` single
+second. The first fails if no lookup is replayed, because a waiting update is
+a write of the set that its lookup has just read. The meetings themselves are
+counted by the cover points ``update_held_same_set`` and
+``update_held_other_set``. In ``sweep_direct_lookup`` single
 lookups spread over the four banks arrive with the input register empty while
 a sweep runs. Each must reach its result at most four cycles after it was
 taken, one cycle more than past an idle bank, and the test fails if fewer than
@@ -1186,8 +1187,8 @@ Point                                 Module                          Reached wh
                                                                       entries active
 ``request_as_home_ready_rises``       ``fau_home_ingress_cover``      a request accepted in the cycle           line_zero_after_reset, reset_first_cycle
                                                                       ``home_ready`` rises
-``update_held_same_set``              ``fau_home_sf_chk``             an update is held for the lookup in the   update_hold_one_set, random (seeds 1 to
-                                                                      input register, which reads the same      3), random_reset
+``update_held_same_set``              ``fau_home_sf_chk``             an update is taken while the lookup in    update_hold_one_set, random (seeds 1 to
+                                                                      the input register reads the same         3), random_reset
                                                                       set
 ``update_held_other_set``             ``fau_home_sf_chk``             the same with a lookup of another set of  update_hold_two_sets, random (seeds 1 to
                                                                       the update's bank                         3), random_reset

@@ -1220,7 +1220,7 @@ module fau_home_sf_tb;
   endtask
 
   // updates of one bank arrive back to back with lookups of the same bank, either on the
-  // lookups' own set or on another set of the bank, so that updates wait in the hold register
+  // lookups' own set or on another set of the bank, so that updates wait in the queue behind them
   task automatic test_update_hold(bit other_set);
     localparam int UPDATERS = 4;
     localparam int ROUNDS = 32;
@@ -1277,9 +1277,9 @@ module fau_home_sf_tb;
     replays  = env.count_replays - replays;
     $display("PERF update hold: %0d update refusals, %0d replays", refusals, replays);
 
-    // a held update blocks the next one, and on the lookup's own set its write replays it
-    if (refusals == 0) env.error("no update was refused behind a held update");
-    if (!other_set && replays == 0) env.error("no lookup was replayed by a held update of its set");
+    // on the lookup's own set a waiting update replays it, and the meetings on another set are
+    // counted by the checker's cover points
+    if (!other_set && replays == 0) env.error("no lookup was replayed by a waiting update of its set");
 
     for (int u = 0; u < UPDATERS; u++) env.entries[u].keep = 1'b0;
     for (int u = 0; u < UPDATERS; u++) env.give_back(u);
