@@ -64,6 +64,8 @@ module fau_home_snoop
   logic             [     HOME_LTE-1:0]                  kept_d;
   logic             [     HOME_LTE-1:0]                  lost_d;
   logic             [     HOME_LTE-1:0]                  entry_update;
+  logic             [     HOME_LTE-1:0][HOME_AGENTS-1:0] sent;
+  logic             [     HOME_LTE-1:0][HOME_AGENTS-1:0] answered;
   logic                                                  job_take;
 
   // issue pipeline
@@ -383,26 +385,31 @@ module fau_home_snoop
         lost_d[j]        = 1'b0;
       end
 
-      if (snp_take && (snp_lte == HOME_LTE_W'(j))) begin
-        pending_d[j][snp_q.agent]     = 1'b0;
-        outstanding_d[j][snp_q.agent] = 1'b1;
-      end
+      sent[j] = '0;
+      if (snp_take && (snp_lte == HOME_LTE_W'(j))) sent[j][snp_q.agent] = 1'b1;
 
+      answered[j] = '0;
       if (answer && (answer_lte == HOME_LTE_W'(j))) begin
-        outstanding_d[j][rsp.agent] = 1'b0;
+        answered[j][rsp.agent] = 1'b1;
         hit_d[j] = hit_q[j] || answer_hit;
         kept_d[j] = kept_q[j] || (answer_kept && (job_kind_q[j] == HOME_SNP_SHARE));
       end
+      outstanding_d[j] = outstanding_d[j] & ~answered[j];
 
-      // targets of a reset agent count as answered with a miss
+      // Targets of a reset agent count as answered with a miss. The snoop taken now stays out of
+      // this check and the compare to keep the channel's ready out of their wide ORs. Its agent
+      // is ready in ingress_agent_ready, so it cannot add a loss.
       if (((pending_d[j] & ~ingress_agent_ready) | (outstanding_d[j] & agent_gone)) != '0) begin
         lost_d[j] = 1'b1;
       end
       pending_d[j] = pending_d[j] & ingress_agent_ready;
       outstanding_d[j] = outstanding_d[j] & ~agent_gone;
 
-      entry_update[j] = (pending_d[j] != pending_q[j]) || (outstanding_d[j] != outstanding_q[j])
+      entry_update[j] = (sent[j] != '0) || (pending_d[j] != pending_q[j])
+          || (outstanding_d[j] != outstanding_q[j])
           || (hit_d[j] != hit_q[j]) || (kept_d[j] != kept_q[j]) || (lost_d[j] != lost_q[j]);
+      pending_d[j] = pending_d[j] & ~sent[j];
+      outstanding_d[j] = (outstanding_d[j] | sent[j]) & ~answered[j] & ~agent_gone;
     end
   end
 
