@@ -474,10 +474,10 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
 |-----|---------:|----------------|---------|-------|
 | `fau_home_data` | 2 | finished. The first attempt reached detailed routing with no setup or hold violation after global routing (worst setup slack +6.2 ps on `data_ingress_wb_ready`) and its router was killed when the machine ran out of memory, at 6.1 GB of its own. The second restarted the detailed router from the first attempt's global routing on the same RTL and settings | 15,184 cells, 8 macros, core 9,213 um2, 42.9% utilization; WC setup +10.8, WC hold +39.8, BC setup +168.1, BC hold +2.2 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
 | `fau_home_sf` | 1 | placement, stopped at the start of clock tree synthesis because setup was missed far | after detailed placement 39,836 instances with tap cells, 64 macros placed with 2 um halos, core 68,083 um2, 40.8% utilization, power grid inserted without warning, worst setup slack -295.1 ps (WC) and total -305,038 ps on 1,426 endpoints, worst hold slack +21.1 ps before clock tree synthesis. The worst path runs from `table_sf_lookup_valid` through the bank free and join terms into the line register of `u_wait`, and spends 291 ps between the pin and its first logic gate. | no |
-| `fau_home_snoop` | 0 | not started | | not run |
-| `fau_home_mem` | 0 | not started | | not run |
+| `fau_home_snoop` | 1 | global routing, stopped at the start of detailed routing because setup was missed and no time was left for the router | 29,012 instances at floorplan, core 9,521 um2, 40.1% utilization. Worst setup slack -3.7 ps after detailed placement and +1.0 ps after clock tree synthesis (3 buffers, no hold violation), and -5.2 ps at WC after global routing on one endpoint, after the repair of seven (5 buffers and 1 hold buffer), worst hold slack +10.3 ps (BC). The failing path runs from `agent_home_snp_ready` through the snoop taken into the lost flags of every entry (`lost_q`). The RTL was changed after this attempt so that the snoop taken no longer reaches the lost check, and has not been laid out | no |
+| `fau_home_mem` | 1 | detailed routing, first pass done with 3,478 violations open. The router was killed by the machine running out of memory at 6.05 GB of its own in its second pass | 15,571 instances at floorplan, core 5,679 um2, 40.1% utilization. Worst setup slack +229.2 ps after detailed placement, +217.0 ps after clock tree synthesis with no hold violation and no hold buffer, and +183.2 ps after global routing with no setup or hold violation, worst hold slack +20.6 ps (BC) | not finished |
 | `fau_home_regs` | 0 | not started | | not run |
-| `fau_home_ingress` | 0 | not started | | not run |
+| `fau_home_ingress` | 1 | detailed routing, stopped at half of the router's second pass (3,944 violations after the first, 3,047 open) because no time was left | 13,029 instances at floorplan, core 4,308 um2, 40.1% utilization. Worst setup slack -63.1 ps after detailed placement, +0.9 ps after clock tree synthesis with no hold violation, and -0.3 ps at WC after global routing on one endpoint, worst hold slack +16.1 ps (BC). The failing path runs from `agent_home_ack` through the agent's ready (`agent_home_ready`) into `ingress_table_ack_valid`, which has 450 ps in ingress | no |
 | `fau_home_table` | 0 | not started, over 40,000 cells at the reduced size | 96,958 cells before placement | not run |
 
 ### Known issues
@@ -535,8 +535,16 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
 - Of the home node's layout runs only the data path's is finished, and it is
   clean (second attempt). The snoop filter's run, on the RTL before this
   release's snoop filter change, missed setup by 295.1 ps after placement and
-  was stopped, and the snoop engine, the memory interface, the register file
-  and ingress were not run (see Layout runs). The line
+  was stopped. The memory interface's run had no setup or hold violation after
+  global routing (worst setup slack +183.2 ps), and its detailed router was
+  killed when the machine ran out of memory. The snoop engine's run missed
+  setup by 5.2 ps after global routing, from `agent_home_snp_ready` through the
+  snoop taken into the lost flags, and was stopped. The RTL now keeps the snoop
+  taken out of that check, and the run has not been repeated on it. Ingress
+  missed setup by 0.3 ps after global routing on its 450 ps part of the
+  CompAck valid (`agent_home_ack` through the agent's ready into
+  `ingress_table_ack_valid`) and was stopped in detailed routing. The register
+  file was not run (see Layout runs). The line
   table (96,958 cells at the reduced size, `make synth-home REDUCED=1`) is
   over the size of a run. It can be laid out in submodule runs once its own
   logic is a module, its inner connections have budgets and its outbound
