@@ -60,8 +60,8 @@ Ports                                                         input delay (max) 
 The home node's units use the same rules. Its APB4 ports (``apb_home_*``,
 ``home_apb_*``) are timed as those of the FAU, and ``home_ready`` as
 ``ready``. The connections below pass a unit in the same cycle and are split
-into three or four parts, except ``sf_table_update_ready``, which leaves a
-flop.
+into three or four parts, except ``sf_table_update_ready`` and the lookup
+ports of the snoop filter, which leave flops.
 
 =============================  =================  =================
 Ports                          input delay (max)  output delay (max)
@@ -88,6 +88,8 @@ Ports                          input delay (max)  output delay (max)
 ``data_mem_wbuf_rd_ready``     1700 ps            900 ps
 ``table_sf_update_valid``      500 ps             2100 ps
 ``table_sf_update``            500 ps             2100 ps
+``table_sf_lookup_valid``      500 ps             2100 ps
+``table_sf_lookup``            500 ps             2100 ps
 ``sf_table_lookup_ready``      1700 ps            900 ps
 ``sf_table_update_ready``      700 ps             1900 ps
 ``ingress_sweep_mask``         800 ps             1800 ps
@@ -140,13 +142,17 @@ buffer read ready of the data path (800, 700 and 800 ps). An update of the
 snoop filter blocks the lookup of its bank in the same cycle (400 ps in the
 table, 1100 ps in the snoop filter and 800 ps in the table). The snoop
 filter's update ready leaves a flop, so the snoop filter is given 600 ps for
-it and the table's update pick 1800 ps. The sweep mask passes the table on its
-way to the snoop filter (700, 400 and 1200 ps). Memory and snoop beats take
-turns at the fill buffer, so each ready of the data path depends on the other
-source's valid, and a memory beat that is taken ends a read in the line table.
-That chain crosses four units: 500 ps in the snoop engine, 400 ps in the data
-path, 400 ps in the memory interface and 900 ps in the table, with 300 ps of
-wire.
+it and the table's update pick 1800 ps. A lookup leaves a flop of the table's
+lookup pick, as an update leaves the update pick, and both keep 400 ps in the
+table. The snoop filter is given the other 2000 ps of a lookup, because a
+lookup that finds the input register empty and its bank free skips that
+register and reads the bank macros in the same cycle. The sweep mask passes
+the table on its way to the snoop filter (700, 400 and 1200 ps). Memory and
+snoop beats take turns at the fill buffer, so each ready of the data path
+depends on the other source's valid, and a memory beat that is taken ends a
+read in the line table. That chain crosses four units: 500 ps in the snoop
+engine, 400 ps in the data path, 400 ps in the memory interface and 900 ps in
+the table, with 300 ps of wire.
 
 These connections were found on the reduced-size netlist of
 ``make synth-home REDUCED=1`` by tracing the worst paths that enter and leave
@@ -342,15 +348,25 @@ keeps 64 ``fakeram7_128x64`` macros at the reduced size, because
 ``fau_ram_1p`` maps every array to a macro and the reduced build only uses
 fewer rows of each. The home node's runs use the settings above unchanged.
 
-In the snoop filter's run the flow's macro placer placed the 64 macros with
-2 um halos in a square core of 68,083 um2 (40%), and the power grid was
-inserted without a warning, so PDN-0179 did not recur there. After placement
-the run missed setup by 295.1 ps at WC on 1,426 endpoints and was stopped.
-Its worst path enters at ``table_sf_lookup_valid``, which keeps the default
-budget, spends 291 ps between the pin and its first logic gate and then
-passes the bank free and join terms into the line register of ``u_wait``. A
-smaller core, or pins placed next to the logic they feed, would shorten that
-wire, and the path also needs a budget of its own or a register.
+In the snoop filter's run the flow's macro placer places the 64 macros with
+2 um halos in a square core of about 68,300 um2 (40%), and the power grid is
+inserted without a warning, so PDN-0179 does not recur there. The macros get a
+clock tree of their own, whose clock arrives up to about 290 ps after that of
+the flops. The macro pins that flops drive then fail hold by up to
+that much, and hold repair after clock tree synthesis adds 13,234 buffers,
+almost a quarter of the run's cells.
+
+The first attempt missed setup by 295.1 ps at WC on 1,426 endpoints after
+placement and was stopped. Its worst path entered at
+``table_sf_lookup_valid``, then at the default budget, and spent 291 ps
+between the pin and its first logic gate. With the lookup budget above the
+second attempt had no setup or hold violation after placement and after clock
+tree synthesis. After global routing it failed setup by 100.9 ps at WC on three
+macro address pins. That path enters at ``table_sf_update``, finds the bank
+of the update busy, passes the sweep's bank choice and the bank check of a
+lookup that skips the input register, and reaches the macro address through
+the bank's row select, all within the 2000 ps that the update's input delay
+leaves. It also failed hold by 30.0 ps at BC on 38 macro data pins.
 
 The detailed router of the data path's run reached 6.1 GB in its third pass,
 where it was killed when the machine ran out of memory, so a home run needs

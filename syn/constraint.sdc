@@ -151,6 +151,12 @@ input_delay 500 [ports input {table_sf_update*}]
 output_delay 900 [ports output {sf_table_lookup_ready}]
 input_delay 1700 [ports input {sf_table_lookup_ready}]
 
+# A lookup leaves a flop of the table's pick, as an update does, and one that finds its bank
+# free skips the snoop filter's input register into the bank macros: 400 ps in the table and
+# 2000 ps in the snoop filter
+output_delay 2100 [ports output {table_sf_lookup_valid table_sf_lookup}]
+input_delay 500 [ports input {table_sf_lookup_valid table_sf_lookup}]
+
 # the snoop filter's update ready leaves a flop, so the table's update pick gets most of the
 # cycle: 600 ps in the snoop filter and 1800 ps in the table
 output_delay 1900 [ports output {sf_table_update_ready}]

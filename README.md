@@ -473,7 +473,7 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
 | run | attempts | how far it got | figures | clean |
 |-----|---------:|----------------|---------|-------|
 | `fau_home_data` | 2 | finished. The first attempt reached detailed routing with no setup or hold violation after global routing (worst setup slack +6.2 ps on `data_ingress_wb_ready`) and its router was killed when the machine ran out of memory, at 6.1 GB of its own. The second restarted the detailed router from the first attempt's global routing on the same RTL and settings | 15,184 cells, 8 macros, core 9,213 um2, 42.9% utilization; WC setup +10.8, WC hold +39.8, BC setup +168.1, BC hold +2.2 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
-| `fau_home_sf` | 1 | placement, stopped at the start of clock tree synthesis because setup was missed far | after detailed placement 39,836 instances with tap cells, 64 macros placed with 2 um halos, core 68,083 um2, 40.8% utilization, power grid inserted without warning, worst setup slack -295.1 ps (WC) and total -305,038 ps on 1,426 endpoints, worst hold slack +21.1 ps before clock tree synthesis. The worst path runs from `table_sf_lookup_valid` through the bank free and join terms into the line register of `u_wait`, and spends 291 ps between the pin and its first logic gate. | no |
+| `fau_home_sf` | 2 | global routing. The second attempt was stopped at the start of detailed routing to free its layout slot for the register file's run | after global routing 59,591 instances with tap cells, of them 13,735 hold buffers, 64 macros with 2 um halos, core 68,337 um2, 43.0% utilization, no routing overflow; worst setup slack -100.9 ps (WC) and total -256.5 ps on 3 endpoints, worst hold slack -30.0 ps (BC) on 38 endpoints. After detailed placement the worst setup slack was +7.3 ps, and after clock tree synthesis +25.5 ps with no hold violation. The failing path enters at `table_sf_update` and passes the sweep's bank choice and the direct lookup's bank check into a macro address pin. The first attempt, on the snoop filter RTL before this release's changes and with the lookup ports at the default budget, missed setup by 295.1 ps after placement (total -305,038 ps on 1,426 endpoints) on `table_sf_lookup_valid` and was stopped | no |
 | `fau_home_snoop` | 0 | not started | | not run |
 | `fau_home_mem` | 0 | not started | | not run |
 | `fau_home_regs` | 0 | not started | | not run |
@@ -533,10 +533,14 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   of one set, the snoop engine, the data path, ingress and the register file
   have no proof.
 - Of the home node's layout runs only the data path's is finished, and it is
-  clean (second attempt). The snoop filter's run, on the RTL before this
-  release's snoop filter change, missed setup by 295.1 ps after placement and
-  was stopped, and the snoop engine, the memory interface, the register file
-  and ingress were not run (see Layout runs). The line
+  clean (second attempt). The snoop filter's second attempt, with the lookup ports budgeted as
+  flop outputs, met setup and hold after placement and clock tree synthesis,
+  failed setup by 100.9 ps and hold by 30.0 ps after global routing, and was
+  stopped before detailed routing. Its failing path runs from the update port
+  through the sweep's bank choice and the direct lookup's bank check into the
+  macro address, and needs the update's part shortened or a split of its own.
+  The snoop engine, the memory interface, the register file and ingress were
+  not run (see Layout runs). The line
   table (96,958 cells at the reduced size, `make synth-home REDUCED=1`) is
   over the size of a run. It can be laid out in submodule runs once its own
   logic is a module, its inner connections have budgets and its outbound
