@@ -476,7 +476,7 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
 | `fau_home_sf` | 2 | global routing. The second attempt was stopped at the start of detailed routing to free its layout slot for the register file's run | after global routing 59,591 instances with tap cells, of them 13,735 hold buffers, 64 macros with 2 um halos, core 68,337 um2, 43.0% utilization, no routing overflow; worst setup slack -100.9 ps (WC) and total -256.5 ps on 3 endpoints, worst hold slack -30.0 ps (BC) on 38 endpoints. After detailed placement the worst setup slack was +7.3 ps, and after clock tree synthesis +25.5 ps with no hold violation. The failing path enters at `table_sf_update` and passes the sweep's bank choice and the direct lookup's bank check into a macro address pin. The first attempt, on the snoop filter RTL before this release's changes and with the lookup ports at the default budget, missed setup by 295.1 ps after placement (total -305,038 ps on 1,426 endpoints) on `table_sf_lookup_valid` and was stopped | no |
 | `fau_home_snoop` | 0 | not started | | not run |
 | `fau_home_mem` | 0 | not started | | not run |
-| `fau_home_regs` | 0 | not started | | not run |
+| `fau_home_regs` | 1 | finished | 6,271 cells, no macro, core 1,923 um2, 41.7% utilization; WC setup +117.3, WC hold +48.5, BC setup +159.9, BC hold +14.7 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
 | `fau_home_ingress` | 0 | not started | | not run |
 | `fau_home_table` | 0 | not started, over 40,000 cells at the reduced size | 96,958 cells before placement | not run |
 
@@ -532,15 +532,15 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   and 7) and do not reach a full line table. The order among several waiters
   of one set, the snoop engine, the data path, ingress and the register file
   have no proof.
-- Of the home node's layout runs only the data path's is finished, and it is
-  clean (second attempt). The snoop filter's second attempt, with the lookup ports budgeted as
-  flop outputs, met setup and hold after placement and clock tree synthesis,
+- Of the home node's layout runs only those of the data path (second attempt)
+  and the register file are finished, and both are clean. The snoop filter's
+  second attempt, with the lookup ports budgeted as flop outputs, met setup and hold after placement and clock tree synthesis,
   failed setup by 100.9 ps and hold by 30.0 ps after global routing, and was
   stopped before detailed routing. Its failing path runs from the update port
   through the sweep's bank choice and the direct lookup's bank check into the
   macro address, and needs the update's part shortened or a split of its own.
-  The snoop engine, the memory interface, the register file and ingress were
-  not run (see Layout runs). The line
+  The snoop engine, the memory interface and ingress were not run (see Layout
+  runs). The line
   table (96,958 cells at the reduced size, `make synth-home REDUCED=1`) is
   over the size of a run. It can be laid out in submodule runs once its own
   logic is a module, its inner connections have budgets and its outbound
