@@ -534,17 +534,17 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   have no proof.
 - Of the home node's layout runs only those of the data path (second attempt)
   and the register file are finished, and both are clean. The snoop filter's
-  second attempt, with the lookup ports budgeted as flop outputs, met setup and hold after placement and clock tree synthesis,
-  failed setup by 100.9 ps and hold by 30.0 ps after global routing, and was
-  stopped before detailed routing. Its failing path runs from the update port
-  through the sweep's bank choice and the direct lookup's bank check into the
-  macro address, and needs the update's part shortened or a split of its own.
-  The snoop engine, the memory interface and ingress were not run (see Layout
-  runs). The line
-  table (96,958 cells at the reduced size, `make synth-home REDUCED=1`) is
-  over the size of a run. It can be laid out in submodule runs once its own
-  logic is a module, its inner connections have budgets and its outbound
-  part gets a core that holds 8,682 port bits (`doc/physical.rst`).
+  second attempt, with the lookup ports budgeted as flop outputs, met setup
+  and hold after placement and clock tree synthesis, failed setup by 100.9 ps
+  and hold by 30.0 ps after global routing, and was stopped before detailed
+  routing. Its failing path runs from the update port through the sweep's bank
+  choice and the direct lookup's bank check into the macro address, and needs
+  the update's part shortened or a split of its own. The snoop engine, the
+  memory interface and ingress were not run (see Layout runs). The line table
+  (96,958 cells at the reduced size, `make synth-home REDUCED=1`) is over the
+  size of a run. It can be laid out in submodule runs once its own logic is a
+  module, its inner connections have budgets and its outbound part gets a core
+  that holds 8,682 port bits (`doc/physical.rst`).
 - The snoop filter holds an update that writes the bank of the lookup in its
   input register for one cycle, and the sweep now takes its bank ahead of a
   lookup that skips the input register. The pipeline model `fau_home_pipe`
