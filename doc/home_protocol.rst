@@ -11,7 +11,7 @@ number. The model is run by the ``rumur`` model checker outside CI, like the
 models of Gersau-FAU (see Protocol models).
 
 A second model, ``dv/protocol/fau_home_pipe.m``, contains the snoop filter's
-lookup and update pipeline cycle by cycle, with its update hold, claim table,
+lookup and update pipeline cycle by cycle, with its update queue, claim table,
 waiting list, pseudo-LRU and sweep, and the parts of the line table that issue
 lookups and updates and act on results. It is described under Pipeline model.
 
@@ -35,16 +35,15 @@ checked by liveness properties instead.
 ==================  ==========  =======  ===========  =========
 Model               State bits  States   Rules fired  Wall time
 ==================  ==========  =======  ===========  =========
-``fau_home_node``   1040        443,682  1,499,198    56 s
-``fau_home_pipe``   505         647,676  1,009,108    101 s
+``fau_home_node``   1040        443,682  1,499,198    32 s
+``fau_home_pipe``   574         734,042  1,133,450    79 s
 ==================  ==========  =======  ===========  =========
 
-The figures are from one run of ``make model``, which runs the commands above
-with the verifier's default thread count, on an eight-core machine shared with
-other runs (a load average of about 30). The wall times are the verifier's
-own and leave out translation and compilation. The whole target, with the two
-Gersau-FAU models, took 361 s. The pipeline model alone on two threads took
-78 s for the same states.
+The figures are from one run of ``make model``, which runs the commands above,
+with the verifier translated for two threads (``rumur --threads 2``) on an
+eight-core machine shared with other runs (a load average of about 9).
+The wall times are the verifier's own and leave out translation and
+compilation. The whole target, with the two Gersau-FAU models, took 275 s.
 
 Larger runs of the message model were made once and are not part of the
 shipped run. Before the home's places and the second reset were added, four
@@ -255,11 +254,14 @@ It contains:
   empty and is read in the cycle it arrives. Then tag compare, claim check,
   way choice, claim write, the pseudo-LRU bit with its forward from L2 to L1,
   and the hazard check over the cycles of L1 and L2
-* the update hold. An update that writes while a lookup waits in L0 is taken
-  into a hold register and written in the next cycle. The update ready is low
-  while the register is full, so the line table's update pick keeps its
-  command. A held update counts as a write for the hazard check from the
-  cycle it is taken, and releases its claim when it is written
+* the update queue of four slots, oldest first. An update waits in it for at
+  least one cycle, and one update is written per cycle, the oldest that may
+  go. A write gives way while a lookup waits in the parked lookup register or
+  L0, and only once, because a slot that gives way in a cycle without another
+  write is marked and goes at its next turn. The update ready is high while
+  the last slot is free, so the line table's update pick keeps its command
+  otherwise. The claim named by an update is released in the cycle the update
+  is taken, and a waiting update counts as a write for the hazard check
 * the parked lookup register, loaded by the waiting list's pick when it is
   empty or its lookup issues, and held while an update write takes the bank.
   The pick is made from the list's flops alone, which at one bank allows the
@@ -267,11 +269,14 @@ It contains:
 * the claim table, one claim per entry, in which a claim wins over a release
   of the same entry in the same cycle
 * the waiting list with its valid, wait, head, woken, busy and link bits, the
-  wake-up of the head waiter on a claim release, and the hand-over to the
-  next waiter
+  wake-up of the head waiter when an update that releases a claim is written,
+  and the hand-over to the next waiter
 * the sweep with its read, holding register, the drop of every way that an
   update writes after the read, the read again of a row that could not be
   held, and the done report that lets the agent back
+* the removal of agent 0 during its sweep from an update as it is taken, in
+  every cycle it waits and as it is written, where an entry left without a
+  holder is written INVALID
 * lookup results and final entries with swept agents removed
 
 Every way holds a state, a line and two holder bits, so a write that a lookup
@@ -296,8 +301,11 @@ or the sweep missed shows up as a different row.
      - A line is valid in at most one way.
    * - stale read
      - A lookup that produces a result read a row equal to the array at its
-       compare with a held update applied, so it never acts on data older
-       than a write that the line table has seen taken.
+       compare with every waiting update applied, so it never acts on data
+       older than a write that the line table has seen taken.
+   * - update order
+     - Writes leave the update queue in the order they were taken, and no
+       update is taken while the last slot is full.
    * - sweep order
      - Every way the sweep writes still holds the entry that the sweep read.
    * - swept owner
@@ -314,11 +322,13 @@ victim way back once and twice in one transaction, a waiter woken by a
 release, a lookup replayed for a write after its read, an eviction handing its
 way over, the sweep holding a row with a claimed way, an update landing on
 the row the sweep holds, a write-back clearing its way, a victim whose
-holders were all swept taken without an eviction, an update held for the
-lookup in L0, a held update that releases a claim, the lookup in L0 still
-waiting while its held update is written, the parked lookup waiting for an
-update write, and a new lookup that waits in L0 because the sweep read the
-bank.
+holders were all swept taken without an eviction, an update giving way to
+the lookup in L0, a marked update that releases a claim, the lookup in L0
+still waiting while a marked update is written, the parked lookup waiting for
+an update write, two updates waiting, an update waiting after its claim was
+released and a lookup compared in that time, a waiting update that names
+agent 0 while agent 0 is swept, and a new lookup that waits in L0 because the
+sweep read the bank.
 
 Three cases were examined because the design suggested them.
 
@@ -331,17 +341,39 @@ Three cases were examined because the design suggested them.
   The chooser gives the way back, and its new lookup can reach L2 before the
   replay and choose the same way again. At the model size a chooser gives a
   way back at most twice in one transaction, and every transaction ends.
-* Held update against the parked lookup. The parked lookup takes the bank
-  ahead of the lookup in L0, also in the cycle in which an update is held for
-  that lookup, so the lookup in L0 is read after the held write and not
-  before it (HOME-PIPE-2). Every property holds in that order. At the model
-  size the lookup in L0 then waits for at most one update write. In the
-  design it can wait once more for every later hold in whose first cycle
-  another parked lookup issues, which needs more replays than the model
-  makes.
+* Waiting update against the parked lookup. The parked lookup takes the bank
+  ahead of the lookup in L0, also in the cycle in which a waiting update
+  gives way to both. The update is then marked and written next, so the
+  lookup in L0 is read after that write and not before it. A lookup that
+  enters L0 as an update is marked waits for that update too (HOME-PIPE-2).
+  Every property holds in that order. At the model size a lookup in L0 or in
+  the parked lookup register is passed by at most one update, and a lookup
+  waits in L0 for at most two cycles before it is read.
+
+The two cases that the queue had to handle in the design (HREV-5 of the
+design review) cannot arise at the model size. A waiting update replays
+every lookup of its set, and the model has one set, so an entry's next lookup
+never claims a way while the entry's own release waits. With one bank, a
+write that waits and is not written is held by a lookup that takes the bank,
+so the sweep never reads the row while a write waits. The cover point of a
+waiting update that names agent 0 is reached by an update taken before the
+reset that still waits after it, and the sweep reads the row only after that
+update is written.
 
 These variants were run once on the present model, on two threads, and are
-not part of ``make model``. With ``SWEEP_SKIPS_CLAIMED`` set to 1, the sweep
+not part of ``make model``. Without the waiting updates in the hazard check
+of L1, the model fails on the stale read assertion. Without the removal of
+agent 0 from taken, waiting and written updates, and with the claim released
+when its update is written instead of when it is taken, the model still
+passes, which agrees with the two cases above being out of its reach. Probe
+cover points showed that no third update waits, so the update ready never
+falls, that no entry claims a way while its own release waits, and that the
+sweep never holds a row with a change to a way that a waiting update naming
+agent 0 writes.
+
+The variants that follow were run once on the model with the one-entry update
+hold that preceded the queue, and were not repeated. With
+``SWEEP_SKIPS_CLAIMED`` set to 1, the sweep
 as first built, the model fails as HOME-PIPE-1, on the invariant that no
 unclaimed way names a swept agent as owner. With that setting and the swept
 owner checks and the liveness properties taken out, every other property, the
@@ -354,11 +386,11 @@ transaction written as an assertion, it passes with 647,676 states. With an
 assertion that the lookup in L0 never waits for a second update write, it
 passes with 647,684 states, and with three requests in a run it explored
 about 18.5 million states in 25 minutes without a violation before the run
-was stopped. An assertion that the lookup in L0 is read in
-the cycle in which its update is held fails as HOME-PIPE-2. A held update that counts for the hazard check
-only from the cycle in which it is written also passes, with 647,604 states,
-so the model does not show a case that needs the count from the cycle the
-update is taken.
+was stopped. An assertion that the lookup in L0 is read in the cycle in
+which its update is held fails as HOME-PIPE-2. A held update that counts for
+the hazard check only from the cycle in which it is written also passes, with
+647,604 states, so that model did not show a case that needs the count from
+the cycle the update is taken.
 
 Left out of the pipeline model
 ------------------------------
@@ -366,10 +398,16 @@ Left out of the pipeline model
 * Sets and banks. Every lookup, update and sweep write is to the one set, so
   the set compares of the hazard check, the claim table and the waiting list
   are always true, and a lookup never waits for an update to another bank.
-  Every update write is held while L0 holds a lookup, and the parked lookup
-  always reads the bank of L0. The sweep therefore never takes the bank of a
-  held update in the cycle the update is taken, which the design allows when
-  the parked lookup reads another bank.
+  Every waiting write gives way to a lookup in the parked lookup register or
+  L0, and the order of the updates of one bank becomes the order of all
+  writes. An update that only releases a claim never gives way and can be
+  written ahead of an older write. The sweep never reads a bank while a write
+  for it waits, which the design allows while an older update of another
+  bank is written, so the late release and the swept agent in a waiting
+  update of HREV-5 are not reached.
+* A full queue. The queue has the four slots of the design, but at most two
+  updates wait at once, so the update ready never falls and the update pick
+  never keeps its command for a full queue.
 * Clearing after reset. The filter starts filled.
 * The seven-bit tree of eight ways. Two ways have one bit.
 * More than two requests in a run, queues of more than one waiting request,
@@ -496,21 +534,20 @@ Counterexamples and their resolution
      - Decision 10. The sweep clears agent 0 from way 0 although it is
        claimed.
    * - HOME-PIPE-2
-     - Agent 0 asks for line 0 with ReadOwn, and its entry chooses way 0,
-       which holds line 1, as its victim. Agent 0's write-back of line 1
-       takes the write-back entry, and agent 1 asks for line 2 with ReadOwn.
-       The write-back lookup hits the way claimed by the first entry and is
-       replayed. The first entry gives the way back because line 1 is
-       active, and its release replays the write-back lookup again. Agent 0
-       is reset and the sweep reads the set, so the first entry's new lookup
-       goes into L0, while the write-back lookup is picked into the parked
-       lookup register. In the next cycle agent 1's final update of way 1 is
-       held for the lookup in L0, and the parked lookup takes the bank. The
-       held write takes it in the next cycle, so the lookup in L0 is read
-       after that write at the earliest. The failing assertion is a probe
-       run once, which states the wait of one update that the
-       microarchitecture gives for the snoop filter pipeline.
-     - The wait bound of the microarchitecture holds only when no parked
-       lookup issues in the cycle of the hold. No property of the model
-       fails, and the order of the design is kept. The README lists the
-       longer wait as a known issue.
+     - With the one-entry update hold that preceded the queue, a lookup in
+       L0 could wait for a parked lookup and then for the held write, longer
+       than the wait of one update that the microarchitecture then gave. In
+       the queue, agent 0's write-back of line 1 hits way 0 and claims it,
+       and agent 0 is reset. Agent 1 asks for line 0 with ReadShared, and
+       the write-back's update, which clears way 0, is taken in the cycle in
+       which the sweep reads the set, so agent 1's lookup goes into L0. In
+       the next cycle the update gives way to that lookup and is marked, and
+       agent 1's ReadShared lookup of line 2 enters L0. The marked update is
+       written in the following cycle, so the second lookup waits for an
+       update that gave way to the first. A probe invariant that no lookup
+       waits in L0 beside a marked update fails on this trace.
+     - No property of the model fails, and the order of the design is kept.
+       The microarchitecture now bounds the updates that pass a waiting
+       lookup (at most four), and the case stays within it, so the finding
+       no longer applies. At the model size a lookup in L0 is passed by at
+       most one update and waits there for at most two cycles.

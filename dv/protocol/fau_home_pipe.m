@@ -9,6 +9,7 @@ const
   REQUESTS: 2;
   WRITEBACKS: 1;
   MAX_GIVEBACK: 2;
+  QUEUE_DEPTH: 4;
   -- 1 makes the sweep skip claimed ways
   SWEEP_SKIPS_CLAIMED: 0;
   NO_ARRIVAL: NUM_LINES * NUM_AGENTS * 2;
@@ -23,6 +24,8 @@ type
   lte_t: 0..NUM_LTE-1;
   lte_opt_t: 0..NUM_LTE;
   line_opt_t: 0..NUM_LINES;
+  slot_t: 0..QUEUE_DEPTH-1;
+  slot_opt_t: 0..QUEUE_DEPTH;
 
   sf_state_t: enum { SF_INVALID, SF_SHARED, SF_OWNED };
   way_kind_t: enum { W_HIT, W_FREE, W_VICTIM, W_NONE };
@@ -82,6 +85,21 @@ type
     evict: boolean;
     displaced: line_opt_t;
   end;
+
+  -- an update as it waits, its claim already released
+  queued_t: record
+    valid: boolean;
+    passed: boolean;
+    kind: kind_t;
+    line: line_t;
+    way: way_t;
+    write: boolean;
+    release: boolean;
+    entry: way_rec_t;
+    displaced: line_opt_t;
+  end;
+
+  queue_t: array [slot_t] of queued_t;
 
   read_stage_t: record
     valid: boolean;
@@ -147,7 +165,7 @@ var
   claim: array [lte_t] of claim_t;
   park: array [lte_t] of park_t;
   park_reg: park_reg_t;
-  hold: update_t;
+  queue: queue_t;
   l0: pick_t;
   l1: read_stage_t;
   l2: compare_stage_t;
@@ -203,6 +221,41 @@ begin
   for g: agent_t do
     r.holders[g] := false;
   endfor;
+end;
+
+-- update queue, with the one bank of the model
+function SlotBlocked(k: slot_t): boolean;
+begin
+  return queue[k].valid & queue[k].write & (park_reg.valid | l0.valid);
+end;
+
+function SlotReady(k: slot_t): boolean;
+begin
+  return queue[k].valid & (queue[k].passed | !SlotBlocked(k));
+end;
+
+function QueuePick(): slot_opt_t;
+begin
+  for k: slot_t do
+    if SlotReady(k) then
+      return k;
+    endif;
+  endfor;
+  return QUEUE_DEPTH;
+end;
+
+function QueueWrites(): boolean;
+var
+  k: slot_opt_t;
+begin
+  k := QueuePick();
+  return k != QUEUE_DEPTH & queue[k].write;
+end;
+
+procedure ClearSlot(var q: queued_t);
+begin
+  undefine q;
+  q.valid := false;
 end;
 
 -- round-robin arbiter: the first requester at or above the pointer, else the lowest
@@ -359,7 +412,7 @@ end;
 function Quiet(): boolean;
 begin
   return forall e: lte_t do !Active(e) & !park[e].valid endforall
-       & !lookup_pick.valid & !update_pick.valid & !hold.valid & !park_reg.valid
+       & !lookup_pick.valid & !update_pick.valid & !queue[0].valid & !park_reg.valid
        & !l0.valid & !l1.valid & !l2.valid
        & !result.valid & !victim_pick.valid & !victim_check.valid & !sweep.active;
 end;
@@ -391,8 +444,9 @@ begin
   endfor;
   undefine park_reg;
   park_reg.valid := false;
-  undefine hold;
-  hold.valid := false;
+  for k: slot_t do
+    ClearSlot(queue[k]);
+  endfor;
   undefine l0;
   l0.valid := false;
   undefine l1;
@@ -456,7 +510,7 @@ var
   n_claim: array [lte_t] of claim_t;
   n_park: array [lte_t] of park_t;
   n_park_reg: park_reg_t;
-  n_hold: update_t;
+  n_queue: queue_t;
   n_l0: pick_t;
   n_l1: read_stage_t;
   n_l2: compare_stage_t;
@@ -470,13 +524,16 @@ var
 
   update_ready: boolean;
   update_take: boolean;
-  update_hold: boolean;
-  update_now: update_t;
+  take_touch: boolean;
+  queue_pending: boolean;
+  queue_pick: slot_opt_t;
+  queue_mark: array [slot_t] of boolean;
+  update_now: queued_t;
   update_apply: boolean;
   update_write: boolean;
   update_release: boolean;
-  update_touch: boolean;
   update_open: boolean;
+  next_slot: slot_opt_t;
 
   runnable: flags_t;
   park_issue: lte_opt_t;
@@ -543,7 +600,7 @@ var
   a_own: boolean;
   slot: lte_opt_t;
   t: txn_t;
-  u: update_t;
+  u: queued_t;
 begin
   arrive := NO_ARRIVAL;
   wb_line := NUM_LINES;
@@ -563,22 +620,39 @@ begin
   n_txn := txn;
   n_sweep_mask := sweep_mask;
 
-  -- update port, ready while the hold register is empty. A write to the bank of the lookup in
-  -- L0 is held and applied in the next cycle, and counts as a write from the cycle it is taken.
-  update_ready := !hold.valid;
+  -- update queue
+  update_ready := !queue[QUEUE_DEPTH-1].valid;
   update_take := update_pick.valid & update_ready;
-  update_hold := update_take & update_pick.write & l0.valid;
-  if hold.valid then
-    update_now := hold;
-  else
-    update_now := update_pick;
+  take_touch := update_take & (update_pick.write | update_pick.release);
+  queue_pending := exists k: slot_t do
+    queue[k].valid & (queue[k].write | queue[k].release)
+  endexists;
+  queue_pick := QueuePick();
+  update_apply := queue_pick != QUEUE_DEPTH;
+  undefine update_now;
+  update_now.valid := false;
+  if update_apply then
+    update_now := queue[queue_pick];
+    if update_now.write then
+      if sweep_mask then
+        update_now.entry.holders[0] := false;
+      endif;
+      if Empty(update_now.entry.holders) then
+        ClearWay(update_now.entry);
+      endif;
+      assert !exists k: slot_t do k < queue_pick & queue[k].valid & queue[k].write endexists
+        "updates of one bank written out of order";
+    endif;
   endif;
-  update_apply := hold.valid | (update_take & !update_hold);
   update_write := update_apply & update_now.write;
   update_release := update_apply & update_now.release;
-  update_touch := (hold.valid | update_take) & (update_now.write | update_now.release);
 
-  -- accept stage: an applied update write takes the bank, then the parked lookup, then L0,
+  -- a slot that gives way without another write goes at its next turn
+  for k: slot_t do
+    queue_mark[k] := queue[k].valid & (queue[k].passed | (SlotBlocked(k) & !update_write));
+  endfor;
+
+  -- accept stage: an update write takes the bank, then the parked lookup, then L0,
   -- then the sweep, then a new lookup past the empty input register
   park_go := park_reg.valid & !update_write;
   park_free := !park_reg.valid | park_go;
@@ -667,7 +741,7 @@ begin
       victim_way := 0;
     endif;
     set_waiters := exists e: lte_t do e != l2.lte & park[e].valid & park[e].wait endexists;
-    hazard := l2.hazard | update_touch | write_go;
+    hazard := l2.hazard | take_touch | write_go;
     replay := hazard | (hit_any & claimed[hit_way]);
     blocked := !hit_any & l2_alloc
              & ((!l2.waiter & set_waiters) | (!free_any & !victim_any));
@@ -689,12 +763,20 @@ begin
     endif;
     l2_claim := done & l2_kind != W_NONE;
 
-    -- the table's view of the row includes a held update
+    -- the table's view of the row includes every update taken
     if done | join then
       view := sf;
-      if hold.valid then
-        view[hold.way] := hold.entry;
-      endif;
+      for k: slot_t do
+        if queue[k].valid & queue[k].write then
+          view[queue[k].way] := queue[k].entry;
+          if sweep_mask then
+            view[queue[k].way].holders[0] := false;
+          endif;
+          if Empty(view[queue[k].way].holders) then
+            ClearWay(view[queue[k].way]);
+          endif;
+        endif;
+      endfor;
       for w: way_t do
         assert SameWay(l2.ways[w], view[w]) "lookup acts on a row older than a write";
       endfor;
@@ -705,9 +787,9 @@ begin
   endif;
 
   -- claims and pseudo-LRU, a claim winning over its own release
-  if update_release then
-    undefine n_claim[update_now.owner];
-    n_claim[update_now.owner].valid := false;
+  if update_take & update_pick.release then
+    undefine n_claim[update_pick.owner];
+    n_claim[update_pick.owner].valid := false;
   endif;
   if l2_claim then
     n_claim[l2.lte].valid := true;
@@ -826,7 +908,7 @@ begin
     n_l2.valid := true;
     n_l2.lte := l1.lte;
     n_l2.waiter := l1.waiter;
-    n_l2.hazard := update_touch | write_go;
+    n_l2.hazard := queue_pending | take_touch | write_go;
     n_l2.ways := sf;
     n_l2.tree := n_tree;
   endif;
@@ -931,12 +1013,50 @@ begin
     n_lookup_pick := lookup_pick;
   endif;
 
-  -- hold register
-  undefine n_hold;
-  n_hold.valid := false;
-  if update_hold then
-    n_hold := update_pick;
-    undefine n_hold.issuer;
+  -- queue: the written slot leaves, the rest move up, swept agents are cleared and the update
+  -- taken goes into the first free slot
+  next_slot := 0;
+  for k: slot_t do
+    if update_apply & k >= queue_pick then
+      if k < QUEUE_DEPTH - 1 then
+        n_queue[k] := queue[k+1];
+        n_queue[k].passed := queue_mark[k+1];
+      else
+        ClearSlot(n_queue[k]);
+      endif;
+    else
+      n_queue[k] := queue[k];
+      n_queue[k].passed := queue_mark[k];
+    endif;
+    if n_queue[k].valid then
+      next_slot := k + 1;
+      if n_queue[k].write & sweep_mask then
+        n_queue[k].entry.holders[0] := false;
+      endif;
+    else
+      ClearSlot(n_queue[k]);
+    endif;
+  endfor;
+  if update_take then
+    assert next_slot < QUEUE_DEPTH "update taken with the queue full";
+    undefine u;
+    u.valid := true;
+    u.passed := false;
+    u.write := update_pick.write;
+    u.release := update_pick.release;
+    if u.write then
+      u.kind := update_pick.kind;
+      u.line := update_pick.line;
+      u.way := update_pick.way;
+      u.entry := update_pick.entry;
+      if sweep_mask then
+        u.entry.holders[0] := false;
+      endif;
+      if u.kind = K_REQ then
+        u.displaced := update_pick.displaced;
+      endif;
+    endif;
+    n_queue[next_slot] := u;
   endif;
 
   -- update pick, loaded when empty or taken
@@ -1173,7 +1293,7 @@ begin
   claim := n_claim;
   park := n_park;
   park_reg := n_park_reg;
-  hold := n_hold;
+  queue := n_queue;
   l0 := n_l0;
   l1 := n_l1;
   l2 := n_l2;
@@ -1250,23 +1370,35 @@ cover "sweep holds a row with a claimed way"
   endexists;
 
 cover "update lands on the row the sweep holds"
-  sweep.held
-  & ((hold.valid & sweep.change[hold.way])
-     | (!hold.valid & !l0.valid & update_pick.valid & update_pick.write
-        & sweep.change[update_pick.way]));
+  sweep.held & exists k: slot_t do
+    QueuePick() = k & queue[k].write & sweep.change[queue[k].way]
+  endexists;
 
-cover "update held for the lookup in the input register"
-  hold.valid;
+cover "update gives way to the lookup in the input register"
+  l0.valid & !park_reg.valid & exists k: slot_t do SlotBlocked(k) & !queue[k].passed endexists;
 
-cover "held update with the input register still waiting"
-  hold.valid & l0.valid;
+cover "marked update with the input register still waiting"
+  l0.valid & exists k: slot_t do queue[k].valid & queue[k].passed endexists;
 
 cover "parked lookup waits for an update write"
-  park_reg.valid
-  & (hold.valid | (!l0.valid & update_pick.valid & update_pick.write));
+  park_reg.valid & QueueWrites();
 
-cover "held update that releases a claim"
-  hold.valid & hold.release;
+cover "marked update that releases a claim"
+  exists k: slot_t do queue[k].valid & queue[k].passed & queue[k].release endexists;
+
+cover "two updates wait"
+  queue[1].valid;
+
+cover "claim released while its update waits"
+  exists k: slot_t do queue[k].valid & queue[k].write & queue[k].release endexists;
+
+cover "lookup compared while a released update waits"
+  l2.valid & exists k: slot_t do queue[k].valid & queue[k].write & queue[k].release endexists;
+
+cover "waiting update names an agent being swept"
+  sweep_mask & exists k: slot_t do
+    queue[k].valid & queue[k].write & queue[k].entry.holders[0]
+  endexists;
 
 cover "lookup waits in the input register behind a sweep read"
   l0.valid & sweep.read;

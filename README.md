@@ -460,7 +460,7 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | cover points of the test plan | every point reached or excluded with a reason | 63 of 63 reached | `make coverage` |
 | SymbiYosys proofs, reduced build | all pass | 7 passed, 0 failed (5 unbounded, 2 bounded) | `make formal` |
 | message model `fau_home_node` | no violation | 443,682 states, no error | `make model` |
-| pipeline model `fau_home_pipe` | no violation | 647,676 states, no error | `make model` |
+| pipeline model `fau_home_pipe` | no violation | 734,042 states, no error | `make model` |
 | planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent (M08, M12, M14, M20, M31, M33), none waived | `make mutants` |
 | setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -458.8 ps (637,318 cells, 72 macros), measured on the RTL before this release's timing changes to ingress, the line table, the snoop filter and the register file (missed, see Known issues) | `make synth-home` |
 
@@ -595,15 +595,20 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   part gets a core that holds 8,682 port bits (`doc/physical.rst`).
 - The snoop filter's updates wait in a four-slot queue, release their claim
   as they are taken and give way once to the lookups of their bank, and the
-  sweep takes its bank ahead of a lookup that skips the input register. The
-  pipeline model `fau_home_pipe` has none of this (its banks go to the update
-  write first, then the parked lookup, the input register and the sweep). No
+  sweep takes its bank ahead of a lookup that skips the input register. No
   directed test fills the queue, and none makes the two cases that the queue
   had to handle (`doc/design_review.rst`, HREV-5): an entry that claims a way
   of another set while its own update still waits, and a waiting update that
   names an agent being swept. The queue runs in every test with traffic,
   `plug_perf_random_lines` most of all, with the snoop filter's checker and
   its queue assertions bound, and the three snoop filter proofs pass with it.
+  The pipeline model `fau_home_pipe` has the queue with its four slots, the
+  give-way mark, the claim released at take, the replay of lookups behind a
+  waiting update and the removal of swept agents. With one set and one bank
+  it never holds more than two updates, so its ready never falls, and it
+  reaches neither case. A waiting update replays every lookup of the one
+  set, and the sweep never reads the bank while a write waits
+  (`doc/home_protocol.rst`).
 - Both home protocol models are small (three agents and two lines, one set
   of two ways), and leave out beats, memory order, the write buffer, the home
   reset and the order among several waiters of one set
