@@ -326,7 +326,8 @@ Five more kinds of path pass a unit in the same cycle and had no budget for
 the unit in the middle. Their worst slack in ``make synth`` was between +1066
 and +1990 ps, and the module runs that hold their ports would fail setup on
 them. Two are cut by the RTL changes above. An ALU event no longer reaches the
-unwatch, which failed the synchronization unit's run by 388.0 ps. The refusal of
+unwatch, which failed the synchronization unit's run by 388.0 ps, and the
+unit's next run of ``make pnr`` is clean. The refusal of
 the ALU's read, which the snoop, fold and victim requests reached through the
 outbound path and the banks, now leaves the banks from a flop. The others
 have splits of their own. They were set from the RTL of each part and from

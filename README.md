@@ -171,8 +171,8 @@ the requirements.
 | unit tests and short top-level lists of both blocks, reduced build | all pass | 59 passed, 0 failed (40 of the FAU's lists, 19 of `home_reduced.list`), and seed 253 of the store unit test failing as a known issue | `make reduced` |
 | SymbiYosys proofs, reduced build | all pass | 16 passed, 0 failed (14 unbounded, 2 bounded) | `make formal` |
 | planted faults | at most two waived | 29 killed, 1 proved equivalent (M26) | `make mutants` |
-| RTL line coverage | at least 90% | 99.2% (478 of 482) | `make coverage` |
-| RTL branch coverage | at least 90% | 99.2% (976 of 984) | `make coverage` |
+| RTL line coverage | at least 90% | 99.2% (477 of 481) | `make coverage` |
+| RTL branch coverage | at least 90% | 99.2% (974 of 982) | `make coverage` |
 | cover points of the test plan | every point reached or excluded with a reason | every point reached, 31 excluded | `make coverage` |
 | protocol model `fau_home` | no violation | 412,115 states, no error | `make model` |
 | pipeline model `fau_pipe` | no violation | 677,724 states, no error | `make model` |
@@ -228,7 +228,7 @@ it completed, from the flow's reports.
 | `fau_agent` | 2 | finished | 11,783 cells, 2 macros, core 4,932 um2, 43.5% utilization; WC setup +434.5, WC hold +17.2, BC setup +674.0, BC hold +0.5 ps, TNS 0; 0 DRC violations, 0 unrouted nets. The first attempt, on the RTL before the agent's two-entry slices, failed setup by 362.2 ps after clock tree synthesis on `agent_store_fill_valid` and was stopped in global routing | yes |
 | `fau_ingress` | 1 | finished | 14,055 cells, 9 macros, core 8,940 um2, 43.2% utilization; WC setup +436.1, WC hold +73.1, BC setup +725.3, BC hold +1.6 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
 | `fau_regs` | 1 | finished | 20,711 cells, no macro, core 5,888 um2, 44.5% utilization; WC setup +362.9, WC hold +46.0, BC setup +658.7, BC hold +12.7 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
-| `fau_sync` | 2 | finished. The first attempt, under the port budgets before this release's splits, was stopped in detailed routing | 18,332 cells, 2 macros, core 10,710 um2, 40.6% utilization; WC setup -388.0 ps and BC setup -232.2 ps, each on one endpoint, WC hold +35.1, BC hold +7.3 ps; 0 DRC violations, 0 unrouted nets. The failing path was an ALU event (`alu_sync_evt`) through the unit into `sync_store_unwatch_valid` in the same cycle. The RTL no longer has that path, and the run has not been repeated on it (Known issues) | no |
+| `fau_sync` | 3 | finished. The first attempt, under the port budgets before this release's splits, was stopped in detailed routing. The second routed with 0 DRC violations and failed setup by 388.0 ps at WC and 232.2 ps at BC on one endpoint, an ALU event (`alu_sync_evt`) through the unit into `sync_store_unwatch_valid` in the same cycle, which the RTL no longer has | 18,324 cells, 2 macros, core 10,710 um2, 40.6% utilization; WC setup +245.6, WC hold +44.7, BC setup +411.4, BC hold +14.2 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
 | `fau_egress` | 2 | detailed routing: the router of the second attempt was stopped by the machine running out of memory at 10% of its first pass, and its restart from the stored global routing had not finished when this release was made | after global routing 18,335 cells, 42.1% utilization of a 6,190 um2 core, worst setup slack +431.0 ps and worst hold slack +20.0 ps, no setup or hold violation, no hold buffer | not finished |
 
 The nine runs below were laid out before the current constraints, with 500 ps
@@ -309,12 +309,13 @@ requirements.
   through the partial sums and the outbound path have splits of their own
   (`doc/physical.rst`, Paths between units). Their end parts were taken from
   the RTL, not measured. `make synth` and `make gates` were not run after
-  these changes, and no module run has been made on them, so neither the
-  removed unwatch path nor any of the new splits has been checked in a
-  layout run. The runs of `fau_sync` and then `fau_alu` come first.
+  these changes. The third run of `fau_sync` on this RTL is clean, and no
+  other module run has been made on it, so the new splits of the ALU, the
+  scheduler, the tags, the partial sums and the outbound path have not been
+  checked in a layout run.
 - `make pnr` is not clean on every module. Of its twelve runs, only
-  `fau_ingress`, `fau_regs` and `fau_agent` have been laid out to the end
-  under the current constraints, and all three are clean. The runs of the
+  `fau_ingress`, `fau_regs`, `fau_agent` and `fau_sync` have been laid out to
+  the end under the current constraints, and all four are clean. The runs of the
   store, the scheduler and the ALU were made before the RTL changes of the
   last release for the connections between units, and none of them was
   repeated on the changed RTL or under this release's port splits. These
@@ -338,12 +339,11 @@ requirements.
   - `fau_store_out` was not run. It must run alone and needs more than an
     hour, and no such window was left.
   - Of the nine runs clean under the earlier port delays, `fau_ingress`,
-    `fau_regs` and `fau_agent` were run again (see Layout runs). `fau_sync`
-    was started in the last release and had not finished. Its second
-    attempt, under this release's port splits, routed with no DRC violation
-    and failed setup by 388.0 ps on one path that passed the unit in the
-    same cycle, from an ALU event to the unwatch. That path has since been
-    taken out of the RTL, and a third attempt has not been made.
+    `fau_regs` and `fau_agent` were run again (see Layout runs). The second
+    attempt of `fau_sync`, under this release's port splits, routed with no
+    DRC violation and failed setup by 388.0 ps on one path that passed the
+    unit in the same cycle, from an ALU event to the unwatch. That path was
+    taken out of the RTL, and the third attempt is clean.
     `fau_egress` missed after two attempts: the first had not finished when
     the last release was made, and in the second the detailed router was
     killed when the machine ran out of memory. Its best figures are those
@@ -455,10 +455,10 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | first fill beat of a request for an unheld line, idle home, cycles after acceptance | at most 52 (memory 40 plus 12) | 52, and 52 with the FAU as requester | `make test` (perf_first_fill, plug_idle_fill_latency) |
 | 64 agents asking for ownership of one line | served in arrival order | in arrival order, 38.9 cycles per grant | `make test` (one_line_64_agents) |
 | FAU random lines through the home, ops per cycle | at least 0.45 | 0.466 to 0.472 on seeds 1 to 16 (mean 0.468), of which seeds 1 to 5, 13 and 14 are in `dv/tests/cases/home_fau.list` | `make test-home` (plug_perf_random_lines), seeds 1 to 16 on the plugged testbench of `make test` |
-| home node tests | all pass | 121 passed, 0 failed (13 snoop filter unit, 91 top-level, 17 with the FAU plugged in) | `make test-home` |
-| RTL line coverage | at least 90% | 98.9% (367 of 371), the FAU-plugged testbench included | `make coverage` |
-| RTL branch coverage | at least 90% | 99.1% (743 of 750) | `make coverage` |
-| cover points of the test plan | every point reached or excluded with a reason | 63 of 63 reached | `make coverage` |
+| home node tests | all pass | 124 passed, 0 failed (16 snoop filter unit, 91 top-level, 17 with the FAU plugged in) | `make coverage`, which runs the lists of `make test-home` |
+| RTL line coverage | at least 90% | 99.0% (384 of 388), the FAU-plugged testbench included | `make coverage` |
+| RTL branch coverage | at least 90% | 98.8% (747 of 756) | `make coverage` |
+| cover points of the test plan | every point reached or excluded with a reason | 66 of 66 reached | `make coverage` |
 | SymbiYosys proofs, reduced build | all pass | 7 passed, 0 failed (5 unbounded, 2 bounded) | `make formal` |
 | message model `fau_home_node` | no violation | 443,682 states, no error | `make model` |
 | pipeline model `fau_home_pipe` | no violation | 734,042 states, no error | `make model` |
