@@ -463,35 +463,30 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | message model `fau_home_node` | no violation | 443,682 states, no error | `make model` |
 | pipeline model `fau_home_pipe` | no violation | 734,042 states, no error | `make model` |
 | planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent (M08, M12, M14, M20, M31, M33), none waived | `make mutants` |
-| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -458.8 ps (637,318 cells, 72 macros), measured on the RTL before this release's timing changes to ingress, the line table, the snoop filter and the register file (missed, see Known issues) | `make synth-home` |
+| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -228.9 ps (635,066 cells, 72 macros), on the RTL before the snoop filter's update queue and the snoop engine's lost check change (missed, see Known issues) | `make synth-home` |
 
-Cells per unit before placement, from the same run of `make synth-home` at
+Cells per unit before placement, from the run of `make synth-home` above, at
 the shipped size. Macros count as cells.
 
 | unit | cells | flops | macros | area (um2) |
 |------|------:|------:|-------:|-----------:|
-| `fau_home_ingress` | 36,280 | 3,845 | 0 | 4,321.8 |
-| `fau_home_table` | 369,827 | 23,607 | 0 | 41,574.9 |
-| `fau_home_sf` | 69,913 | 11,406 | 64 | 31,722.4 |
-| `fau_home_snoop` | 99,045 | 12,350 | 0 | 12,908.6 |
-| `fau_home_data` | 13,335 | 2,481 | 8 | 3,921.2 |
-| `fau_home_mem` | 42,995 | 8,489 | 0 | 6,424.2 |
-| `fau_home_regs` | 5,885 | 693 | 0 | 733.4 |
-| `fau_home_top` | 637,318 | 62,882 | 72 | 101,613.1 |
+| `fau_home_ingress` | 36,549 | 3,845 | 0 | 4,336.6 |
+| `fau_home_table` | 363,964 | 23,608 | 0 | 40,894.8 |
+| `fau_home_sf` | 72,085 | 11,525 | 64 | 31,937.3 |
+| `fau_home_snoop` | 99,676 | 12,350 | 0 | 13,015.5 |
+| `fau_home_data` | 13,855 | 2,475 | 8 | 3,944.5 |
+| `fau_home_mem` | 43,172 | 8,489 | 0 | 6,416.8 |
+| `fau_home_regs` | 5,727 | 698 | 0 | 721.5 |
+| `fau_home_top` | 635,066 | 63,001 | 72 | 101,273.7 |
 
-The timing changes of this release were measured on their units alone, with
-the flow settings of `syn/home_config.mk` and the port budgets of
-`syn/constraint.sdc`, and not in a whole `make synth-home`. At the shipped
-size the snoop filter went from -190.4 ps to +209.9 ps of worst setup slack,
-ingress from -549.3 ps to -8.9 ps, on the request event at the budget it had
-before the register file's event flop, and the register file from -16.4 ps to
-+142.7 ps. The line table alone at the reduced size went from -27.3 ps to
-+84.8 ps. With its update queue the snoop filter alone at the shipped size has
-+201.0 ps and 74,070 cells with 64 macros, against 69,913 cells in the last
-`make synth-home`. Its worst path runs from the lookup input past the empty
-input register into the row address of a bank macro, and the worst path from
-the queue has +334.0 ps. These runs are made by the flow's own make with
-`DESIGN_NAME` set to the unit and have no make target of the project.
+The snoop filter's update queue came after that run and was measured on the
+snoop filter alone at the shipped size, with the flow settings of
+`syn/home_config.mk` and the port budgets of `syn/constraint.sdc`: +201.0 ps
+of worst setup slack and 74,070 cells with 64 macros. Its worst path runs
+from the lookup input past the empty input register into the row address of
+a bank macro, and the worst path from the queue has +334.0 ps. Unit runs are
+made by the flow's own make with `DESIGN_NAME` set to the unit and have no
+make target of the project.
 
 ### Layout runs
 
@@ -538,35 +533,30 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
 
 ### Known issues
 
-- The home node does not meet 400 MHz before placement. The last whole
-  `make synth-home` gave -458.8 ps of worst setup slack (637,318 cells, 72
-  macros) on the RTL before this release's timing changes, against -695.8 ps
-  in the release before. Its worst path runs from the line table's
-  write-back header stage (`wb1_q`), with a fan-out of 201 to the line compare
-  of every transaction, through the OR over the 64 entries of their join,
-  keep and hold answers, and back with a fan-out of 288 into the command
-  flops of every transaction. The same stage, through ingress, limits the
-  request CAM (-74.4 ps) and the request counter (-94.2 ps, now behind the
-  register file's event flop). Ingress into the line table failed by
-  -406.7 ps in that run, through the agent ready and an entry's update want
-  into the 64-entry round-robin arbiters of the line table. This release
-  takes the agent's fall to the line table from flops, gives the line table
-  arbiters of logarithmic depth, takes the snoop filter's update ready from
-  flops and registers the counter events, and its units were measured alone
-  (Results). The line table's entry that matches a write-back header now
-  takes it on its own answer, a dropped header waits for the release and
-  error ports, and the header ready has a flop of its own, so the take no
-  longer fans back into the transactions. The line table alone at the
-  shipped size (the flow's own make with `DESIGN_NAME=fau_home_table` and
-  `syn/timing.tcl`) then gave -568.7 ps of worst setup slack (363,890 cells,
-  total -57,933.5 ps). Its worst path starts at the header stage's valid,
-  which drives every transaction through an inverter with a fan-out of 141
-  (770 ps), and passes the write-back allocation into the request ready
-  (`table_ingress_req_ready`, 1100 ps in the table). The next, -273.6 ps,
-  runs from the header's agent through a transaction's wait for its reset
-  requester's write-back and the update pick into that transaction's state.
-  Both need the stage's valid and agent compare taken from flops of their
-  own, and a whole `make synth-home` after that.
+- The home node does not meet 400 MHz before placement. Whole runs of
+  `make synth-home` at the shipped size in this release gave -492.8 ps of
+  worst setup slack (635,664 cells) on the RTL before the line table's
+  write-back header change, and -228.9 ps (635,066 cells, total -23,735.0 ps)
+  after it, on the RTL before the snoop filter's update queue and the snoop
+  engine's lost check change. In the first, the worst path ran from the
+  line table's write-back header stage (`wb1_q`, fan-out 201) through the OR
+  of every transaction's join, keep and hold answers back into the command
+  flops of every transaction, and ingress into the line table failed by
+  -392.0 ps on the same OR. The entry that matches a header now takes it on
+  its own answer, a dropped header waits for the release and error ports,
+  and the header ready has a flop of its own. In the second run the worst
+  path runs from the header's agent (`wb1_q`, fan-out 199) through a
+  transaction's wait for its reset requester's write-back and the line
+  table's update pick into that transaction's state, and ingress into the
+  line table misses by -117.1 ps. Every other connection between units has
+  positive slack, the smallest +49.2 ps from the header stage's valid through
+  ingress back into the request CAM. The line table alone at the shipped size
+  (the flow's own make with `DESIGN_NAME=fau_home_table` and
+  `syn/timing.tcl`) gave -568.7 ps against its port budgets, from the header
+  stage's valid (fan-out 141) through the write-back allocation into the
+  request ready (`table_ingress_req_ready`, 1100 ps in the table). Both need
+  the stage's valid and the agent compare of the header taken from flops of
+  their own.
 - M33 of `dv/mutants/home_mutants.tsv`, a waiter flag that the snoop filter's
   waiting list leaves set in a served slot, is caught by no test and is
   proved equivalent under an assumption on the waiting list's inputs: a
