@@ -109,6 +109,8 @@ run_test() {
 
   # The run is stopped at its first failure line, which already decides the result. Its
   # output is line buffered so that the line is seen while the test still runs.
+  # the log exists before the watch below greps it
+  : > "$log"
   # shellcheck disable=SC2086
   stdbuf -oL -eL timeout "$limit" "$sim" +TEST="$name" +verilator+rand+reset+2 +verilator+seed+"$seed" $extra \
     > "$log" 2>&1 < /dev/null &
