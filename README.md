@@ -103,21 +103,21 @@ make lint elab coverage mutants formal reduced
 `.ci/run` must finish within two hours on a machine with two cores, so its
 CPU time (user plus system) must stay under about 180 core-minutes. A run of
 `.ci/run` in a clean clone with an empty `HOME` on 2026-12-21, under
-`/usr/bin/time` on an eight-core machine that was also running two layout
-runs, took 173.5 core-minutes of CPU time (9,907.5 s user, 502.7 s system)
-and 66 minutes 25 seconds of wall time: `coverage` 22 minutes, `mutants` 36,
-`formal` 3, `reduced` 4, and `lint` with `elab` about 2. It passed. The
-seeds of `dv/tests/cases/home_fau_known.list` were changed after it to those
-that miss on this release, which `make coverage` reports without counting.
-That run was made before the optimization levels, the levels of the two unit
-testbenches, the mutant baselines from `make coverage` and the stop at a unit
-testbench's `FAIL` line described above.
+`/usr/bin/time` on an eight-core machine that was also running one layout run
+and one synthesis, took 119.7 core-minutes of CPU time (6,647.9 s user,
+531.3 s system) and 39 minutes 19 seconds of wall time: `coverage` 11 minutes,
+`mutants` 22, `formal` 2, `reduced` 3, and `lint` with `elab` about 2. It
+passed. The run before the changes described above took 173.5 core-minutes.
+After this run only the Murphi model `fau_home_pipe`, the documents and one
+line of `dv/mutants/run.sh`, which creates a test's log before watching it,
+were changed. On two cores the run is estimated at about 65 minutes, which
+has not been measured.
 
-Those changes were measured on their own parts, on the same eight-core
-machine while other jobs kept its load average between 25 and 40, so every
-figure carries that contention. CPU time is user plus system, from
+The changes were first measured on their own parts, on the same machine while
+other jobs kept its load average between 25 and 40, so every figure in the
+table carries that contention. CPU time is user plus system, from
 `/usr/bin/time` or from the CPU line that Verilator prints at the end of a
-test. The whole `.ci/run` has not been measured again.
+test.
 
 | part | measured with | before | after |
 |------|---------------|--------|-------|
@@ -127,10 +127,10 @@ test. The whole `.ci/run` has not been measured again.
 | four home node tests on that build, both builds side by side | `make coverage` | 21.3 s | 20.8 s |
 | coverage build and list of the sync unit | `make coverage` | 341.2 s and 9.7 s | 113.2 s and 94.4 s |
 | coverage build and list of the snoop filter's unit testbench | `make coverage` | 302.3 s and 2.3 s | 78.9 s and 16.9 s |
-| `make coverage` whole, 217 passed, coverage figures as in Results | `make coverage` | 2,745 s (45.7 core-minutes) | not measured |
+| `make coverage` whole, 217 passed, coverage figures as in Results | `make coverage` | 2,745 s (45.7 core-minutes) | not measured alone |
 | unmutated runs of the rows' tests, 8 of the FAU and 10 of the home node | `make mutants` | 162 s | none after `make coverage` |
 | M20 and M30 of `dv/mutants/mutants.tsv`, build and test, wall time | `make mutants` | wall-clock time-out after 900 s (not a kill) and 543 s | killed after 106 s and 101 s |
-| FAU rows with two workers, baselines included | `make mutants` | 1,191 s (34 minutes) | not measured |
+| FAU rows with two workers, baselines included | `make mutants` | 1,191 s (34 minutes) | not measured alone |
 
 `make mutant-equiv` took 861.6 s of CPU time (829.3 s user, 32.3 s system),
 651 s of it in the proof of M08 of `dv/mutants/home_mutants.tsv`. That proof
@@ -168,7 +168,7 @@ the requirements.
 | snoop next to a hot row in one of its banks, worst of 12 snoops, cycles to the last answer beat | at most 24 | 17 and 16 (seeds 291 and 296) | `make test` (hot_row_bank) |
 | store snoop read, `sched_store_snoop` to the first answer beat offered, slowest of the store unit test's listed seeds | at most 12, the store's share of the 24 | 11 shipped, 10 reduced | `make test`, `make reduced` (store unit test) |
 | top-level and unit tests, shipped build | all pass | 100 passed, 0 failed | `make coverage`, which runs the lists of `make test` |
-| unit tests and short top-level lists of both blocks, reduced build | all pass | 59 passed, 0 failed (40 of the FAU's lists, 19 of `home_reduced.list`), and seed 253 of the store unit test failing as a known issue | `make reduced` |
+| unit tests and short top-level lists of both blocks, reduced build | all pass | 60 passed, 0 failed (40 of the FAU's lists, 20 of `home_reduced.list`), and seed 253 of the store unit test failing as a known issue | `make reduced` |
 | SymbiYosys proofs, reduced build | all pass | 16 passed, 0 failed (14 unbounded, 2 bounded) | `make formal` |
 | planted faults | at most two waived | 29 killed, 1 proved equivalent (M26) | `make mutants` |
 | RTL line coverage | at least 90% | 99.2% (477 of 481) | `make coverage` |
