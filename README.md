@@ -229,16 +229,16 @@ it completed, from the flow's reports.
 | `fau_ingress` | 1 | finished | 14,055 cells, 9 macros, core 8,940 um2, 43.2% utilization; WC setup +436.1, WC hold +73.1, BC setup +725.3, BC hold +1.6 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
 | `fau_regs` | 1 | finished | 20,711 cells, no macro, core 5,888 um2, 44.5% utilization; WC setup +362.9, WC hold +46.0, BC setup +658.7, BC hold +12.7 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
 | `fau_sync` | 3 | finished. The first attempt, under the port budgets before this release's splits, was stopped in detailed routing. The second routed with 0 DRC violations and failed setup by 388.0 ps at WC and 232.2 ps at BC on one endpoint, an ALU event (`alu_sync_evt`) through the unit into `sync_store_unwatch_valid` in the same cycle, which the RTL no longer has | 18,324 cells, 2 macros, core 10,710 um2, 40.6% utilization; WC setup +245.6, WC hold +44.7, BC setup +411.4, BC hold +14.2 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
+| `fau_alu` | 1 | finished | 10,371 cells, no macro, core 3,573 um2, 42.6% utilization; WC setup +148.3, WC hold +57.4, BC setup +231.1, BC hold +14.4 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
 | `fau_egress` | 2 | detailed routing: the router of the second attempt was stopped by the machine running out of memory at 10% of its first pass, and its restart from the stored global routing had not finished when this release was made | after global routing 18,335 cells, 42.1% utilization of a 6,190 um2 core, worst setup slack +431.0 ps and worst hold slack +20.0 ps, no setup or hold violation, no hold buffer | not finished |
 
 The nine runs below were laid out before the current constraints, with 500 ps
 of external delay on every port counted from the ideal clock edge, and their
 cells include the hold buffers that those port delays made necessary. Of
-them, ingress, the register file and the agent were laid out again under the
-current constraints, and the synchronization unit and egress were started
-(above). The register file needs 2,339 fewer cells than under the earlier
-port delays. None of the runs has been repeated under the port splits of
-this release (see Known issues).
+them, ingress, the register file, the agent, the synchronization unit and
+the ALU were laid out again under the current constraints, and egress was
+started (above). The register file needs 2,339 fewer cells than under the
+earlier port delays.
 
 | run | cells | macros | core area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | clean |
 |-----|------:|-------:|----------------:|------------:|---------:|--------:|---------:|--------:|----:|---------:|-------|
@@ -309,13 +309,13 @@ requirements.
   through the partial sums and the outbound path have splits of their own
   (`doc/physical.rst`, Paths between units). Their end parts were taken from
   the RTL, not measured. `make synth` and `make gates` were not run after
-  these changes. The third run of `fau_sync` on this RTL is clean, and no
-  other module run has been made on it, so the new splits of the ALU, the
-  scheduler, the tags, the partial sums and the outbound path have not been
-  checked in a layout run.
+  these changes. The third run of `fau_sync` and the first of `fau_alu` under
+  the current constraints are clean on this RTL, and no other module run has
+  been made on it, so the new splits of the scheduler, the tags, the partial
+  sums and the outbound path have not been checked in a layout run.
 - `make pnr` is not clean on every module. Of its twelve runs, only
-  `fau_ingress`, `fau_regs`, `fau_agent` and `fau_sync` have been laid out to
-  the end under the current constraints, and all four are clean. The runs of the
+  `fau_ingress`, `fau_regs`, `fau_agent`, `fau_sync` and `fau_alu` have been
+  laid out to the end under the current constraints, and all five are clean. The runs of the
   store, the scheduler and the ALU were made before the RTL changes of the
   last release for the connections between units, and none of them was
   repeated on the changed RTL or under this release's port splits. These
@@ -463,7 +463,7 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | message model `fau_home_node` | no violation | 443,682 states, no error | `make model` |
 | pipeline model `fau_home_pipe` | no violation | 734,042 states, no error | `make model` |
 | planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent (M08, M12, M14, M20, M31, M33), none waived | `make mutants` |
-| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -228.9 ps (635,066 cells, 72 macros), on the RTL before the snoop filter's update queue and the snoop engine's lost check change (missed, see Known issues) | `make synth-home` |
+| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -283.5 ps (641,337 cells, 72 macros, total -37,205.7 ps) (missed, see Known issues) | `make synth-home` |
 
 Cells per unit before placement, from the run of `make synth-home` above, at
 the shipped size. Macros count as cells.
@@ -471,16 +471,16 @@ the shipped size. Macros count as cells.
 | unit | cells | flops | macros | area (um2) |
 |------|------:|------:|-------:|-----------:|
 | `fau_home_ingress` | 36,549 | 3,845 | 0 | 4,336.6 |
-| `fau_home_table` | 363,964 | 23,608 | 0 | 40,894.8 |
-| `fau_home_sf` | 72,085 | 11,525 | 64 | 31,937.3 |
-| `fau_home_snoop` | 99,676 | 12,350 | 0 | 13,015.5 |
-| `fau_home_data` | 13,855 | 2,475 | 8 | 3,944.5 |
-| `fau_home_mem` | 43,172 | 8,489 | 0 | 6,416.8 |
+| `fau_home_table` | 364,251 | 23,608 | 0 | 40,926.4 |
+| `fau_home_sf` | 74,171 | 11,865 | 64 | 32,261.2 |
+| `fau_home_snoop` | 104,219 | 12,350 | 0 | 13,309.9 |
+| `fau_home_data` | 13,310 | 2,482 | 8 | 3,920.3 |
+| `fau_home_mem` | 43,072 | 8,489 | 0 | 6,413.5 |
 | `fau_home_regs` | 5,727 | 698 | 0 | 721.5 |
-| `fau_home_top` | 635,066 | 63,001 | 72 | 101,273.7 |
+| `fau_home_top` | 641,337 | 63,348 | 72 | 101,896.1 |
 
-The snoop filter's update queue came after that run and was measured on the
-snoop filter alone at the shipped size, with the flow settings of
+The snoop filter's update queue was also measured on the snoop filter alone
+at the shipped size, with the flow settings of
 `syn/home_config.mk` and the port budgets of `syn/constraint.sdc`: +201.0 ps
 of worst setup slack and 74,070 cells with 64 macros. Its worst path runs
 from the lookup input past the empty input register into the row address of
@@ -534,23 +534,25 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
 ### Known issues
 
 - The home node does not meet 400 MHz before placement. Whole runs of
-  `make synth-home` at the shipped size in this release gave -492.8 ps of
-  worst setup slack (635,664 cells) on the RTL before the line table's
-  write-back header change, and -228.9 ps (635,066 cells, total -23,735.0 ps)
-  after it, on the RTL before the snoop filter's update queue and the snoop
-  engine's lost check change. In the first, the worst path ran from the
+  `make synth-home` at the shipped size gave -492.8 ps of worst setup slack
+  (635,664 cells) on the RTL before the line table's write-back header change,
+  -228.9 ps (635,066 cells, total -23,735.0 ps) after it, and -283.5 ps
+  (641,337 cells, total -37,205.7 ps) on the RTL of this release, with the
+  snoop filter's update queue and the snoop engine's lost check change. In
+  the first, the worst path ran from the
   line table's write-back header stage (`wb1_q`, fan-out 201) through the OR
   of every transaction's join, keep and hold answers back into the command
   flops of every transaction, and ingress into the line table failed by
   -392.0 ps on the same OR. The entry that matches a header now takes it on
   its own answer, a dropped header waits for the release and error ports,
-  and the header ready has a flop of its own. In the second run the worst
-  path runs from the header's agent (`wb1_q`, fan-out 199) through a
+  and the header ready has a flop of its own. In the second and third runs
+  the worst path runs from the header's agent (`wb1_q`, fan-out 199) through a
   transaction's wait for its reset requester's write-back and the line
   table's update pick into that transaction's state, and ingress into the
-  line table misses by -117.1 ps. Every other connection between units has
-  positive slack, the smallest +49.2 ps from the header stage's valid through
-  ingress back into the request CAM. The line table alone at the shipped size
+  line table misses by -117.1 ps (-88.3 ps in the last run). Every other
+  connection between units has positive slack, the smallest +49.2 ps
+  (+52.4 ps in the last run) from the header stage's valid through ingress
+  back into the request CAM. The line table alone at the shipped size
   (the flow's own make with `DESIGN_NAME=fau_home_table` and
   `syn/timing.tcl`) gave -568.7 ps against its port budgets, from the header
   stage's valid (fan-out 141) through the write-back allocation into the
