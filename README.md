@@ -377,6 +377,10 @@ requirements.
 - The `fau_home` and `fau_pipe` models leave out the synchronization unit, the
   reset of the pipeline, egress credits, pressure on partial slots and real
   rows and banks (see `doc/protocol.rst`).
+- Rows M05 and M10 of `dv/mutants/mutants.tsv` plant the same fault on the
+  same line of `rtl/fau_store_out.sv` and differ only in spacing, so the 30
+  rows hold 29 distinct faults. Both stay, since a row leaves the table only
+  if it does not build or its line is gone.
 - Mutant M26 is proved equivalent by a SymbiYosys comparison of the agent
   and its mutated copy from reset (`make mutant-equiv`), not by eqy. eqy
   compares partitions from any state of the mutated copy, and M26 is
@@ -559,6 +563,10 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   request ready (`table_ingress_req_ready`, 1100 ps in the table). Both need
   the stage's valid and the agent compare of the header taken from flops of
   their own.
+- A write-back header that the line table drops waits in its stage while an
+  entry wants the release port, or the error port when the drop is logged.
+  The wait ends because no write-back is taken while the stage is full, so the
+  releases dry up, but no directed test drives it.
 - M33 of `dv/mutants/home_mutants.tsv`, a waiter flag that the snoop filter's
   waiting list leaves set in a served slot, is caught by no test and is
   proved equivalent under an assumption on the waiting list's inputs: a
