@@ -42,20 +42,34 @@ prepare() {
     "$work/$file"
 }
 
-# build the simulator a test needs, echo its path; home node rows use the home's testbenches
-build_sim() {
-  local work=$1 test=$2 file=$3 unit target
+# where a row's test runs, set in the caller's locals: its simulator under a build folder,
+# its list and its name there (empty for a unit testbench); home node rows use the home's
+test_place() {
+  local test=$1 file=$2
   if [[ $test == dv/unit/home_* ]]; then
-    unit=${test#dv/unit/home_}
-    target=$work/build/home/unit/$unit/Vunit
+    place=home/unit/${test#dv/unit/home_}/Vunit
+    list=$root/dv/tests/cases/${test#dv/unit/}.list
+    name=""
   elif [[ $test == dv/unit/* ]]; then
-    unit=${test#dv/unit/}
-    target=$work/build/unit/$unit/Vunit
+    place=unit/${test#dv/unit/}/Vunit
+    list=$root/dv/tests/cases/${test#dv/unit/}.list
+    name=""
   elif [[ $file == rtl/fau_home_* ]]; then
-    target=$work/build/home/tb/Vfau_home_tb
+    place=home/tb/Vfau_home_tb
+    list=$root/dv/tests/cases/home.list
+    name=$test
   else
-    target=$work/build/tb/Vfau_tb
+    place=tb/Vfau_tb
+    list=$root/dv/tests/cases/top.list
+    name=$test
   fi
+}
+
+# build the simulator a test needs, echo its path
+build_sim() {
+  local work=$1 test=$2 file=$3 place list name target
+  test_place "$test" "$file"
+  target=$work/build/$place
   make -C "$work" BUILD="$work/build" JOBS="$jobs" SIM_OPT="$optimize" "$target" > "$work/build.log" 2>&1 || return 1
   echo "$target"
 }
@@ -63,27 +77,11 @@ build_sim() {
 # the log of the same list line from make coverage, echoed when it passed and is newer than every
 # source, so that CI does not run an unmutated test twice
 coverage_log() {
-  local test=$1 file=$2 list logs name seed log
+  local test=$1 file=$2 place list name seed log
   [[ -n $coverage ]] || return 1
-  if [[ $test == dv/unit/home_* ]]; then
-    list=$root/dv/tests/cases/${test#dv/unit/}.list
-    logs=$coverage/home/unit/${test#dv/unit/home_}/logs
-    name=""
-  elif [[ $test == dv/unit/* ]]; then
-    list=$root/dv/tests/cases/${test#dv/unit/}.list
-    logs=$coverage/unit/${test#dv/unit/}/logs
-    name=""
-  elif [[ $file == rtl/fau_home_* ]]; then
-    list=$root/dv/tests/cases/home.list
-    logs=$coverage/home/tb/logs
-    name=$test
-  else
-    list=$root/dv/tests/cases/top.list
-    logs=$coverage/tb/logs
-    name=$test
-  fi
+  test_place "$test" "$file"
   read -r name seed _ < <(awk -v t="$name" 't == "" || $1 == t {print; exit}' "$list")
-  log=$logs/${name}_${seed:-}.log
+  log=$coverage/${place%/*}/logs/${name}_${seed:-}.log
   [[ -n ${seed:-} && -f $log ]] || return 1
   [[ -z $(find "$root/rtl" "$root/dv" "$root/Makefile" -newer "$log" -print -quit) ]] || return 1
   grep -qE '^(TEST PASSED|[1-9][0-9]* passed, 0 failed)$' "$log" && ! grep -qE "$failure" "$log" || return 1
@@ -92,18 +90,9 @@ coverage_log() {
 
 # run the test, echo passed, failed, timeout, no-test or exit-N
 run_test() {
-  local work=$1 test=$2 sim=$3 file=$4 list name seed extra rc log pid
+  local work=$1 test=$2 sim=$3 file=$4 place list name seed extra rc log pid
   log=$work/${5:-test}.log
-  if [[ $test == dv/unit/* ]]; then
-    list=$root/dv/tests/cases/${test#dv/unit/}.list
-    name=""
-  elif [[ $file == rtl/fau_home_* ]]; then
-    list=$root/dv/tests/cases/home.list
-    name=$test
-  else
-    list=$root/dv/tests/cases/top.list
-    name=$test
-  fi
+  test_place "$test" "$file"
   read -r _ seed extra < <(awk -v t="$name" 't == "" || $1 == t {print; exit}' "$list")
   [[ -n "${seed:-}" ]] || { echo no-test; return; }
 
