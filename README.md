@@ -567,6 +567,18 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   entry wants the release port, or the error port when the drop is logged.
   The wait ends because no write-back is taken while the stage is full, so the
   releases dry up, but no directed test drives it.
+- The snoop filter's unit testbench fails when it runs every test in one
+  sequence (an empty test name, seed 1), as the planted faults of
+  `dv/unit/home_sf` run it. In `sweep_direct_lookup` a lookup of set 273 is
+  replayed once when the sweep writes its set and takes 8 cycles against the
+  test's bound of 4, which does not allow for that replay. The test passes
+  alone on seeds 1, 2, 3, 16, 21 and 22. `make mutants` does not see it,
+  because it takes the unmutated run of such a row from the log of the list's
+  first line in `make coverage` (`random`, seed 1), which is not the sequence
+  that the planted faults run. The eight rows on that testbench (M01, M09,
+  M13, M16, M17, M19, M25 and M29) fail on their own errors at cycles 11 to
+  36,380, before the unmutated sequence reaches its failure at cycle 46,334,
+  so their kills stand.
 - M33 of `dv/mutants/home_mutants.tsv`, a waiter flag that the snoop filter's
   waiting list leaves set in a served slot, is caught by no test and is
   proved equivalent under an assumption on the waiting list's inputs: a
