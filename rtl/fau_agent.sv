@@ -70,6 +70,7 @@ module fau_agent
   localparam int unsigned COMPACK_W = $bits(fau_compack_t);
   localparam int unsigned OFFSET_W = ADDR_W - LINE_W;
   localparam int unsigned SLICE_DEPTH = 2;
+  localparam int unsigned LOG_TRK_W = 6;
 
   typedef enum logic [2:0] {
     SNOOP_IDLE  = 3'd0,
@@ -280,14 +281,15 @@ module fau_agent
     end
   end
 
-  // the tag field carries the beat in bit 6 and the tracker id below it
+  // the tag field carries the beat in bit 6 and the tracker id in bits 5:0, whatever the
+  // tracker count
   always_ff @(posedge clk) begin
     if (fill_drop) begin
       log_q.code <= ST_LOG_FILL;
       log_q.opcode <= OP_SWAP;
       log_q.size <= SZ_W;
       log_q.rid <= '0;
-      log_q.tag <= TAG_W'({fill_head.beat, fill_tracker});
+      log_q.tag <= TAG_W'({fill_head.beat, LOG_TRK_W'(fill_tracker)});
       log_q.addr   <= fill_sent ?
           {tracker_tag_q[fill_tracker], tracker_loc_q[fill_tracker].set, OFFSET_W'(0)} : '0;
     end

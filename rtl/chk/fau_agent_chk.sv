@@ -384,7 +384,7 @@ module fau_agent_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_pop && !fill_front.expected |=> agent_regs_log_valid && agent_regs_log.code == ST_LOG_FILL &&
         agent_regs_log.tag == TAG_W'($past(
-      {fill_front.fill.beat, fill_front.fill.trk}
+      {fill_front.fill.beat, 6'(fill_front.fill.trk)}
   )) && agent_regs_log.opcode == OP_SWAP && agent_regs_log.size == SZ_W &&
       agent_regs_log.rid == '0 && agent_regs_log.addr == $past(
       fill_front.drop_addr
