@@ -53,4 +53,29 @@ foreach corner $::env(CORNERS) {
     [sta::worst_slack -corner $corner -min] \
     [sta::total_negative_slack -corner $corner -min]]
 }
+
+# Recovery and removal of the asynchronous reset pins, which every run must time. A run with no
+# such check writes no line and fails in the report. The timer frees the paths that one search
+# found at its next search, so each slack is read at once.
+proc worst_async_slack { pins delay corner } {
+  set ends [find_timing_paths -to $pins -path_delay $delay -corner $corner \
+              -group_path_count 1 -endpoint_path_count 1]
+  if { [llength $ends] == 0 } {
+    return ""
+  }
+  return [expr { [[lindex $ends 0] slack] * 1e12 }]
+}
+
+set async_pins [all_registers -async_pins]
+foreach corner $::env(CORNERS) {
+  if { [llength $async_pins] == 0 } {
+    break
+  }
+  set recovery [worst_async_slack $async_pins max $corner]
+  set removal [worst_async_slack $async_pins min $corner]
+  if { $recovery ne "" && $removal ne "" } {
+    puts $out [format "reset %s recovery_ws %.1f removal_ws %.1f pins %d" $corner $recovery $removal \
+      [llength $async_pins]]
+  }
+}
 close $out

@@ -33,7 +33,8 @@ def run_figures(folder):
     figures_path = reports / "6_figures.rpt"
     text = read(figures_path)
     for line in text.splitlines():
-        if not re.fullmatch(r"\w+ " + NUMBER + r"|corner \w+( \w+ " + NUMBER + "){4}", line):
+        if not re.fullmatch(r"\w+ " + NUMBER + r"|corner \w+( \w+ " + NUMBER + "){4}"
+                            + r"|reset \w+( \w+ " + NUMBER + "){3}", line):
             raise ReportError(f"unparsed line '{line}' in {figures_path}")
 
     result = {"run": design}
@@ -43,6 +44,10 @@ def run_figures(folder):
         line = figure(text, rf"^corner {corner} (.*)$", figures_path).group(1)
         for key in ("setup_ws", "setup_tns", "hold_ws", "hold_tns"):
             value = figure(line, rf"\b{key} {NUMBER}\b", f"{figures_path} corner {corner}")
+            result[f"{corner}_{key}"] = float(value.group(1))
+        line = figure(text, rf"^reset {corner} (.*)$", figures_path).group(1)
+        for key in ("recovery_ws", "removal_ws"):
+            value = figure(line, rf"\b{key} {NUMBER}\b", f"{figures_path} reset {corner}")
             result[f"{corner}_{key}"] = float(value.group(1))
 
     # the last count the detailed router gives is the final one
@@ -57,7 +62,8 @@ def run_figures(folder):
     result["clean"] = (
         result["drc"] == 0
         and result["unrouted"] == 0
-        and all(result[f"{c}_{k}"] >= 0 for c in CORNERS for k in ("setup_ws", "hold_ws"))
+        and all(result[f"{c}_{k}"] >= 0 for c in CORNERS
+                for k in ("setup_ws", "hold_ws", "recovery_ws", "removal_ws"))
     )
     return result
 
@@ -75,7 +81,8 @@ def main(folders):
 
     header = ["run", "cells", "macros", "core um2", "util %"]
     for corner in CORNERS:
-        header += [f"{corner} setup", f"{corner} tns", f"{corner} hold", f"{corner} hold tns"]
+        header += [f"{corner} setup", f"{corner} tns", f"{corner} hold", f"{corner} hold tns",
+                   f"{corner} recovery", f"{corner} removal"]
     header += ["drc", "unrouted", "clean"]
     rows = [header]
 
@@ -92,7 +99,8 @@ def main(folders):
         row = [r["run"], f"{r['cells']:.0f}", f"{r['macros']:.0f}", f"{r['core_area']:.0f}",
                f"{r['utilization']:.1f}"]
         for corner in CORNERS:
-            row += [f"{r[f'{corner}_{k}']:.1f}" for k in ("setup_ws", "setup_tns", "hold_ws", "hold_tns")]
+            row += [f"{r[f'{corner}_{k}']:.1f}" for k in ("setup_ws", "setup_tns", "hold_ws", "hold_tns",
+                                                          "recovery_ws", "removal_ws")]
         row += [str(r["drc"]), f"{r['unrouted']:.0f}", "yes" if r["clean"] else "no"]
         rows.append(row)
         if not r["clean"]:
