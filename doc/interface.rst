@@ -162,11 +162,13 @@ responses is free. Within that rule:
 
 * A WAITNE whose word differs from its value at its place in line order is
   answered OK with that word. If the word equals the value the request parks.
-  A parked waiter is answered OK with the new word after a later write makes
-  the word differ, RECHECK when the line leaves the unit (snoop, eviction or
-  PASSTHRU release), or TIMEOUT. When a write and a time-out race, either
-  answer is allowed, but never both. A parked waiter that sees another write
-  that leaves the word equal stays parked.
+  A parked waiter is answered OK once a later write makes the word differ,
+  with the word as that write or a later one left it, which differs from A.
+  It is answered RECHECK once the unit has decided to give the line up (snoop,
+  eviction or PASSTHRU release), which can be before the home has the line,
+  or TIMEOUT when its time-out expires. When a write and a time-out race,
+  either answer is allowed, but never both. A parked waiter that sees another
+  write that leaves the word equal stays parked.
 * The time-out ``aux[23:0]`` counts cycles from parking. A waiter with
   time-out ``t > 0`` is answered between ``t`` and ``t + 512`` cycles after it
   parks, unless another answer comes first. ``t = 0`` waits without limit.
