@@ -211,12 +211,17 @@ PASSTHRU
    writes it back to the home and gives it up.
 
 Software writes the shadow copy of a region and then ``APPLY`` with a mask.
-From the write on, new requests wait in the unit (they are not refused) until
-every region in the mask has no operation in flight and no line held for an
-operation. Then the shadow copies of the masked regions become active and the
-waiting requests proceed, checked against the new table. Parked waiters and
-merged partial sums do not hold an apply. A line that stays in the unit across
-a mode change follows the new mode from its next use.
+Requests accepted from the write on wait in the unit (they are not refused)
+until every region in the mask has no operation in flight and no line held for
+an operation. Requests accepted before the write are checked against the table
+that was active and count as operations in flight. Then the shadow copies of
+the masked regions become active and the waiting requests proceed, checked
+against the new table. An ``APPLY`` written while another is pending adds its
+mask to the pending one, and the pending regions become active together. An
+``APPLY`` written in the cycle in which the pending regions become active
+starts a new apply of its own mask. Parked waiters and merged partial sums do
+not hold an apply. A line that stays in the unit across a mode change follows
+the new mode from its next use.
 
 Home protocol
 -------------
