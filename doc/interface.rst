@@ -237,8 +237,10 @@ Channels:
   Beats of different fills do not interleave. A fill beat whose tracker has no
   ReadOwn outstanding, or that arrives out of beat order, is dropped and logged
   as ``LOG_FILL``. That log entry carries the tracker id in tag bits [5:0], the
-  beat in tag bit 6, and the line address of the tracker's ReadOwn if one was
-  outstanding, else zero.
+  beat in tag bit 6, and in ``LOG_ADDR_LO`` and ``LOG_ADDR_HI`` the line
+  address of the tracker's ReadOwn if one was outstanding, else zero, as a byte
+  address (the line address times 64). Its opcode, size and rid fields are
+  zero.
 * CompAck (``fau_home_ack``): once per grant, after the line has been installed
   and its first operation has started, the unit sends CompAck with the line
   address.
@@ -289,14 +291,15 @@ The APB4 register file has 32-bit registers at word addresses. ``PSTRB`` must
 be ``4'hF`` on writes. ``PPROT`` is ignored. Every access completes in two
 cycles. An access to an undefined address, a write to a read-only register or
 a write with partial strobes completes with ``PSLVERR`` and has no effect;
-such a read returns zero. Software sees the map through ``sw/fau_regs.h``.
+such a read returns zero. A read of a write-only register returns zero without
+``PSLVERR``. Software sees the map through ``sw/fau_regs.h``.
 
 ============  ======================  ======  ========  ==========================================
 Offset        Register                Access  Reset     Fields
 ============  ======================  ======  ========  ==========================================
 0x000         ``ID``                  RO      46415501  identification
 0x004         ``STATUS``              RO      0         [0] apply pending, [1] log not empty,
-                                                        [2] log overflowed
+                                                        [2] lost count not zero
 0x008         ``APPLY``               RW      0         write: [15:0] regions to apply;
                                                         read: regions still pending
 0x00C         ``BAR_RESET``           WO      \-        [5:0] barrier to reset
