@@ -41,6 +41,12 @@ region table            16           flops, shadow and active copy
 error log               8            flops
 ======================  ===========  ==================================================
 
+The reduced build (``FAU_REDUCED``) has 16 request buffer entries and request
+credits, 8 line table entries, 8 sets of 8 ways, 2 partial slots, 4 trackers,
+4 barrier contexts and 8 waiters. That build decodes only ``aux[1:0]`` of a
+barrier id, so an arrival at a barrier above 3 goes to that barrier modulo 4
+(barrier 5 is barrier 1). ``BAR_RESET`` likewise uses only bits [1:0].
+
 The arrival queue exists because arrivals cannot be stalled, as they come with
 credits, while dispatch can be (a full line table, an
 error response without a response credit, an apply), so every accepted request
