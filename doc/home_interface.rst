@@ -429,7 +429,9 @@ Offset   Register             Access  Reset     Fields
 =======  ===================  ======  ========  ================================================
 0x000    ``ID``               RO      484E0100  identification
 0x004    ``STATUS``           RO      \-        [0] log not empty, [1] log overflowed, [2] sweep
-                                                busy, [3] snoop filter cleared
+                                                busy, [3] snoop filter cleared (set once the
+                                                clear after reset has ended, so every access
+                                                reads it set)
 0x008    ``CTRL``             RW      1         [0] counters enabled
 0x00C    ``COUNT_CLEAR``      WO      \-        [0] clear every counter
 0x010    ``IRQ_EN``           RW      0         [0] interrupt on error log not empty
@@ -457,10 +459,10 @@ The counters are 32 bits wide, wrap, and count only while ``CTRL[0]`` is set.
 Every event is registered before it is counted, so a counter reflects an
 event one cycle after it. A read returns the count of the cycle before the
 access completes. That count includes the requests written to the request
-buffer and the memory commands taken at least two cycles earlier, and the
-snoops sent and evictions started at least three cycles earlier. A clear and
-an event in the same cycle leave the counter at zero. The error
-log keeps the eight oldest entries in the order in which the errors were
+buffer and the memory commands taken at least two cycles before that cycle,
+and the snoops sent and evictions started at least three cycles before that
+cycle. A clear and an event in the same cycle leave the counter at zero. The
+error log keeps the eight oldest entries in the order in which the errors were
 found. When units report errors in the same cycle they are logged in the
 order ingress, line table, snoop engine. An entry that finds the log full is
 counted in the lost count and dropped, and a pop in the same cycle makes room
