@@ -455,7 +455,7 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 
 | figure | target | measured | make target |
 |--------|--------|----------|-------------|
-| uniform random requests over 8,192 lines from 64 agents, 40-cycle memory, grants per cycle | at least 0.45 | 0.476 | `make test` (perf_random_grants) |
+| uniform random requests over 8,192 lines from 64 agents, each with a 16-line cache that writes back its victims, at most 4 requests outstanding, half of them ReadOwn, 40-cycle memory, grants per cycle | at least 0.45 | 0.476 | `make test` (perf_random_grants) |
 | first fill beat of a request for an unheld line, idle home, cycles after acceptance | at most 52 (memory 40 plus 12) | 52, and 52 with the FAU as requester | `make test` (perf_first_fill, plug_idle_fill_latency) |
 | 64 agents asking for ownership of one line | served in arrival order | in arrival order, 38.9 cycles per grant | `make test` (one_line_64_agents) |
 | FAU random lines through the home, ops per cycle | at least 0.45 | 0.466 to 0.472 on seeds 1 to 16 (mean 0.468), of which seeds 1 to 5, 13 and 14 are in `dv/tests/cases/home_fau.list` | `make test-home` (plug_perf_random_lines), seeds 1 to 16 on the plugged testbench of `make test` |
