@@ -162,11 +162,13 @@ responses is free. Within that rule:
 
 * A WAITNE whose word differs from its value at its place in line order is
   answered OK with that word. If the word equals the value the request parks.
-  A parked waiter is answered OK with the new word after a later write makes
-  the word differ, RECHECK when the line leaves the unit (snoop, eviction or
-  PASSTHRU release), or TIMEOUT. When a write and a time-out race, either
-  answer is allowed, but never both. A parked waiter that sees another write
-  that leaves the word equal stays parked.
+  A parked waiter is answered OK once a later write makes the word differ,
+  with the word as that write or a later one left it, which differs from A.
+  It is answered RECHECK once the unit has decided to give the line up (snoop,
+  eviction or PASSTHRU release), which can be before the home has the line,
+  or TIMEOUT when its time-out expires. When a write and a time-out race,
+  either answer is allowed, but never both. A parked waiter that sees another
+  write that leaves the word equal stays parked.
 * The time-out ``aux[23:0]`` counts cycles from parking. A waiter with
   time-out ``t > 0`` is answered between ``t`` and ``t + 512`` cycles after it
   parks, unless another answer comes first. ``t = 0`` waits without limit.
@@ -209,12 +211,17 @@ PASSTHRU
    writes it back to the home and gives it up.
 
 Software writes the shadow copy of a region and then ``APPLY`` with a mask.
-From the write on, new requests wait in the unit (they are not refused) until
-every region in the mask has no operation in flight and no line held for an
-operation. Then the shadow copies of the masked regions become active and the
-waiting requests proceed, checked against the new table. Parked waiters and
-merged partial sums do not hold an apply. A line that stays in the unit across
-a mode change follows the new mode from its next use.
+Requests accepted from the write on wait in the unit (they are not refused)
+until every region in the mask has no operation in flight and no line held for
+an operation. Requests accepted before the write are checked against the table
+that was active and count as operations in flight. Then the shadow copies of
+the masked regions become active and the waiting requests proceed, checked
+against the new table. An ``APPLY`` written while another is pending adds its
+mask to the pending one, and the pending regions become active together. An
+``APPLY`` written in the cycle in which the pending regions become active
+starts a new apply of its own mask. Parked waiters and merged partial sums do
+not hold an apply. A line that stays in the unit across a mode change follows
+the new mode from its next use.
 
 Home protocol
 -------------
@@ -230,8 +237,10 @@ Channels:
   Beats of different fills do not interleave. A fill beat whose tracker has no
   ReadOwn outstanding, or that arrives out of beat order, is dropped and logged
   as ``LOG_FILL``. That log entry carries the tracker id in tag bits [5:0], the
-  beat in tag bit 6, and the line address of the tracker's ReadOwn if one was
-  outstanding, else zero.
+  beat in tag bit 6, and in ``LOG_ADDR_LO`` and ``LOG_ADDR_HI`` the line
+  address of the tracker's ReadOwn if one was outstanding, else zero, as a byte
+  address (the line address times 64). Its opcode, size and rid fields are
+  zero.
 * CompAck (``fau_home_ack``): once per grant, after the line has been installed
   and its first operation has started, the unit sends CompAck with the line
   address.
@@ -282,14 +291,15 @@ The APB4 register file has 32-bit registers at word addresses. ``PSTRB`` must
 be ``4'hF`` on writes. ``PPROT`` is ignored. Every access completes in two
 cycles. An access to an undefined address, a write to a read-only register or
 a write with partial strobes completes with ``PSLVERR`` and has no effect;
-such a read returns zero. Software sees the map through ``sw/fau_regs.h``.
+such a read returns zero. A read of a write-only register returns zero without
+``PSLVERR``. Software sees the map through ``sw/fau_regs.h``.
 
 ============  ======================  ======  ========  ==========================================
 Offset        Register                Access  Reset     Fields
 ============  ======================  ======  ========  ==========================================
 0x000         ``ID``                  RO      46415501  identification
 0x004         ``STATUS``              RO      0         [0] apply pending, [1] log not empty,
-                                                        [2] log overflowed
+                                                        [2] lost count not zero
 0x008         ``APPLY``               RW      0         write: [15:0] regions to apply;
                                                         read: regions still pending
 0x00C         ``BAR_RESET``           WO      \-        [5:0] barrier to reset
