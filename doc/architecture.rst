@@ -60,22 +60,22 @@ measured.
 Units
 -----
 
-=================  ==================================================================
-Module             Job
-=================  ==================================================================
-``fau_ingress``    credit accept, request buffer, decode and checks, error responses,
-                   credit return
-``fau_sched``      line table with CAM, per-line lists, line states, issue, merge
-                   decision, snoop stop and drain, region in-flight tracking
-``fau_store``      ordered tag pipeline, state, pseudo-LRU, victim choice, data banks
-                   and their arbitration, landing buffer, outbound line path, partials
-``fau_alu``        stages I, R, D, X, W, row bypass, forwarding loop, every operation
-``fau_agent``      trackers, ReadOwn, CompAck, fills, write-back channel, snoop channel
-``fau_sync``       barrier contexts, wait table, rechecks, time-out sweep
-``fau_egress``     response arbitration and response credits
-``fau_regs``       APB register file, region table, apply, error log, interrupt
-``fau_ready_ctrl`` reset synchronizer and the ready output
-=================  ==================================================================
+==================  ==================================================================
+Module              Job
+==================  ==================================================================
+``fau_ingress``     credit accept, request buffer, decode and checks, error responses,
+                    credit return
+``fau_sched``       line table with CAM, per-line lists, line states, issue, merge
+                    decision, snoop stop and drain, region in-flight tracking
+``fau_store``       ordered tag pipeline, state, pseudo-LRU, victim choice, data banks
+                    and their arbitration, landing buffer, outbound line path, partials
+``fau_alu``         stages I, R, D, X, W, row bypass, forwarding loop, every operation
+``fau_agent``       trackers, ReadOwn, CompAck, fills, write-back channel, snoop channel
+``fau_sync``        barrier contexts, wait table, rechecks, time-out sweep
+``fau_egress``      response arbitration and response credits
+``fau_regs``        APB register file, region table, apply, error log, interrupt
+``fau_ready_ctrl``  reset synchronizer and the ready output
+==================  ==================================================================
 
 Pipelines
 ---------

@@ -128,19 +128,19 @@ error log entry.
 Responses
 ---------
 
-=========  ====  ==============================================================
-Status     Code  Meaning
-=========  ====  ==============================================================
-OK         0     executed, WAITNE saw a different value, or barrier completed
-RECHECK    1     a parked WAITNE's line left the unit; check again
-TIMEOUT    2     a parked WAITNE reached its time-out
-RETRY      3     the wait table was full; the request had no effect
-ABORTED    4     the barrier was reset while the arrival was parked
-ERR_ALIGN  8     misaligned address
-ERR_REGION 9     address in no enabled region
-ERR_OPCODE 10    reserved opcode or size, or ``nr`` not allowed
-ERR_BARRIER 11   bad or disagreeing barrier count
-=========  ====  ==============================================================
+===========  ====  ==============================================================
+Status       Code  Meaning
+===========  ====  ==============================================================
+OK           0     executed, WAITNE saw a different value, or barrier completed
+RECHECK      1     a parked WAITNE's line left the unit; check again
+TIMEOUT      2     a parked WAITNE reached its time-out
+RETRY        3     the wait table was full; the request had no effect
+ABORTED      4     the barrier was reset while the arrival was parked
+ERR_ALIGN    8     misaligned address
+ERR_REGION   9     address in no enabled region
+ERR_OPCODE   10    reserved opcode or size, or ``nr`` not allowed
+ERR_BARRIER  11    bad or disagreeing barrier count
+===========  ====  ==============================================================
 
 Codes 12 (``LOG_CREDIT``) and 13 (``LOG_FILL``) appear only in the error log.
 A response carries ``rid``, ``tag``, ``status`` and 128 bits of data. Data is
