@@ -207,6 +207,13 @@ module fau_home_mem_chk
     end else begin
       for (int e = 0; e < HOME_LTE; e++) older_write_q[e] <= older_write_q[e] & ~track_done_mask;
       if (read_take) older_write_q[table_mem_read.lte] <= older_write_new;
+      if (mem_data_wbuf_rd_valid && data_mem_wbuf_rd_ready && slot_read_found)
+        track_read_q[slot_read_id] <= track_read_q[slot_read_id] + 1'b1;
+      if (wr_take) track_sent_q[wr_write] <= track_sent_q[wr_write] + 1'b1;
+      if (mem_data_wbuf_release_valid && slot_release_found) track_given_q[slot_release_id] <= 1'b1;
+
+      // the response is applied last, because memory can answer a write in the cycle that
+      // releases its slot
       if (wrsp_take) begin
         track_busy_q[wrsp_write]  <= 1'b0;
         track_given_q[wrsp_write] <= 1'b0;
@@ -214,10 +221,6 @@ module fau_home_mem_chk
         track_sent_q[wrsp_write]  <= '0;
       end
       if (write_take) track_busy_q[write_alloc] <= 1'b1;
-      if (mem_data_wbuf_rd_valid && data_mem_wbuf_rd_ready && slot_read_found)
-        track_read_q[slot_read_id] <= track_read_q[slot_read_id] + 1'b1;
-      if (wr_take) track_sent_q[wr_write] <= track_sent_q[wr_write] + 1'b1;
-      if (mem_data_wbuf_release_valid && slot_release_found) track_given_q[slot_release_id] <= 1'b1;
       data_due_q <= mem_data_wbuf_rd_valid && data_mem_wbuf_rd_ready && slot_read_found;
       give_due_q <= wr_take && home_mem_wr.beat;
     end
