@@ -34,6 +34,8 @@ module fau_home_mem_model
   // knobs, set by plusargs and changeable by a testbench at run time
   int unsigned read_latency = 40;
   int unsigned write_latency = 40;
+  // when set, each write's latency is drawn from this value up to write_latency
+  int unsigned write_latency_min = 0;
   bit in_order = 0;
   int unsigned rd_ready_pct = 100;
   int unsigned wr_ready_pct = 100;
@@ -75,6 +77,7 @@ module fau_home_mem_model
     int unsigned pct;
     void'($value$plusargs("MEM_READ_LATENCY=%d", read_latency));
     void'($value$plusargs("MEM_WRITE_LATENCY=%d", write_latency));
+    void'($value$plusargs("MEM_WRITE_LATENCY_MIN=%d", write_latency_min));
     if ($value$plusargs("MEM_READY_PCT=%d", pct)) begin
       rd_ready_pct = pct;
       wr_ready_pct = pct;
@@ -176,6 +179,12 @@ module fau_home_mem_model
     reads++;
   endfunction
 
+  // no draw unless a lower bound is set, to keep the random sequence of other runs
+  function automatic int unsigned pick_write_latency();
+    if (write_latency_min == 0 || write_latency_min >= write_latency) return write_latency;
+    return $urandom_range(write_latency, write_latency_min);
+  endfunction
+
   function automatic void take_write_beat();
     if (!write_open) begin
       if (home_mem_wr.beat != 1'b0) begin
@@ -207,7 +216,7 @@ module fau_home_mem_model
       write_job_t job;
       job.id = write_open_id;
       job.line = write_open_line;
-      job.due = cycle + longint'(write_latency) - 1;
+      job.due = cycle + longint'(pick_write_latency()) - 1;
       write_jobs.push_back(job);
       if (int'(write_open_id) < HOME_WRITES) write_id_busy[HOME_WRITE_W'(write_open_id)] = 1;
       store[write_open_line] = {home_mem_wr.data, write_open_data};
