@@ -243,7 +243,8 @@ Memory
 A memory read carries the id of the line table entry that asked for it (0 to
 63), and its two beats may arrive interleaved with those of other reads. A
 memory write carries an id from 0 to 31 and two beats, beat 0 then beat 1, in
-consecutive transfers. Every write gets one response with its id, in any order.
+consecutive transfers. Every write gets one response with its id, in any order,
+at the earliest in the cycle after its beat 1 was taken.
 The memory must apply two writes of one line in the order in which it took
 them, because the home can send a second write of a line before the response
 to the first.
