@@ -75,7 +75,8 @@ agent channel readies         ingress flops and ``home_ready`` only
 ``home_agent_fill_valid``     agent ready registered per fill slot from
                               the port
 ``home_agent_snp_valid``      agent ready registered from the port beside
-                              the snoop register
+                              the two snoop registers, choice between
+                              them by the take flop
 ``unit_regs_events``          event flops at the register file's input
 ============================  ===========================================
 
@@ -389,13 +390,30 @@ Snoop engine
 ------------
 
 A job names a line table entry, a line, a kind and a target vector. The
-engine keeps one job per line table entry and sends one snoop per cycle, to
-any target of any job whose agent queue is ready. Each response is checked
-against the outstanding snoops of its id and agent. A hit's two beats go to
-the fill buffer row of the entry. When every target has answered, the engine
-reports ``snoop_table_done`` with ``hit``, ``kept`` and ``lost``. A target
-whose ready falls counts as answered with a miss, and ``lost`` is set if it
-had not answered a hit.
+engine keeps one job per line table entry and sends up to one snoop per
+cycle. Each response is checked against the outstanding snoops of its id and
+agent. A hit's two beats go to the fill buffer row of the entry. When every
+target has answered, the engine reports ``snoop_table_done`` with ``hit``,
+``kept`` and ``lost``. A target whose ready falls counts as answered with a
+miss, and ``lost`` is set if it had not answered a hit.
+
+The next snoop is chosen in two registered steps: an agent with a pending
+target by round robin over the agents, then one of that agent's jobs by round
+robin over the entries. It waits in a register behind the snoop on the
+channel. A snoop that is not taken is shown again in the next cycle, and it
+gives way to the snoop behind it only after four cycles in a row on the
+channel (``SNP_HOLD``). Its target stays pending, so it comes back in a later
+turn. A snoop with nothing behind it stays on the channel until it is taken,
+as a fill does. An agent whose ready is high in at least one of every four
+consecutive cycles therefore takes its snoop the first time it is shown, and
+a full queue costs the other agents at most four cycles in each turn.
+
+``agent_home_snp_ready`` reaches only the transfer and the take flop. In the
+cycle after a take the channel shows the snoop behind, selected by that flop,
+and the taken target moves from pending to outstanding. One snoop can
+therefore go in every cycle. The choice of the next snoop leaves out the
+snoop on the channel, the one behind it and the one taken in the cycle
+before, whose target is still pending.
 
 Responses wait in a two-entry FIFO behind the hit data register, which can be
 held by the data path. Each beat carries the agent's ready of the cycle it

@@ -38,6 +38,8 @@ module fau_home_snoop
   localparam int unsigned RSP_DEPTH = 2;
   localparam int unsigned RSP_CNT_W = $clog2(RSP_DEPTH + 1);
   localparam int unsigned RSP_PTR_W = $clog2(RSP_DEPTH);
+  localparam int unsigned SNP_HOLD = 4;
+  localparam int unsigned HOLD_W = $clog2(SNP_HOLD);
 
   typedef struct packed {
     logic         live;
@@ -51,8 +53,8 @@ module fau_home_snoop
 
   // job state per line table entry
   logic             [     HOME_LTE-1:0]                  job_valid_q;
-  home_snp_kind_e                                        job_kind_q       [HOME_LTE];
-  logic             [  HOME_LINE_W-1:0]                  job_line_q       [HOME_LTE];
+  home_snp_kind_e                                        job_kind_q     [HOME_LTE];
+  logic             [  HOME_LINE_W-1:0]                  job_line_q     [HOME_LTE];
   logic             [     HOME_LTE-1:0][HOME_AGENTS-1:0] pending_q;
   logic             [     HOME_LTE-1:0][HOME_AGENTS-1:0] outstanding_q;
   logic             [     HOME_LTE-1:0][HOME_AGENTS-1:0] pending_d;
@@ -69,21 +71,50 @@ module fau_home_snoop
   logic                                                  job_take;
 
   // issue pipeline
-  logic             [  HOME_AGENTS-1:0]                  snp_ready_q;
-  logic             [     HOME_LTE-1:0]                  job_sendable;
-  logic             [     HOME_LTE-1:0]                  job_gnt;
+  logic             [  HOME_AGENTS-1:0]                  agent_alive;
+  logic             [  HOME_AGENTS-1:0]                  agent_open;
+  logic             [  HOME_AGENTS-1:0]                  agent_waiting;
+  logic             [  HOME_AGENTS-1:0]                  agent_gnt;
+  logic                                                  agent_load;
   logic                                                  pick_valid_q;
-  logic             [   HOME_LTE_W-1:0]                  pick_lte_q;
-  logic             [   HOME_LTE_W-1:0]                  pick_lte;
-  logic             [  HOME_AGENTS-1:0]                  agent_candidates;
-  logic                                                  agent_found;
-  logic             [ HOME_AGENT_W-1:0]                  agent_pick;
-  logic                                                  snp_valid_q;
-  logic                                                  snp_live_q;
-  home_snp_t                                             snp_q;
-  logic             [   HOME_LTE_W-1:0]                  snp_lte;
+  logic             [ HOME_AGENT_W-1:0]                  pick_agent_q;
+  logic             [     HOME_LTE-1:0]                  entry_waiting;
+  logic             [     HOME_LTE-1:0]                  entry_gnt;
+  logic                                                  choice_found;
+  logic                                                  choice_take;
+  home_snp_t                                             choice;
+  logic             [  HOME_LINE_W-1:0]                  choice_line;
+  logic                                                  choice_share;
+
+  // snoop on the channel and the one behind it
+  logic                                                  head_valid_q;
+  logic                                                  head_live_q;
+  logic                                                  head_last_q;
+  logic             [       HOLD_W-1:0]                  head_age_q;
+  home_snp_t                                             head_q;
+  logic                                                  next_valid_q;
+  logic                                                  next_live_q;
+  home_snp_t                                             next_q;
+  logic                                                  head_dead;
+  logic                                                  head_keep;
+  logic                                                  next_keep;
+  logic                                                  rotate;
+  logic                                                  head_stay;
+  logic                                                  next_up;
+  logic                                                  next_stay;
+  logic                                                  head_valid_d;
+  logic                                                  head_live_d;
+  logic                                                  head_last_d;
+  logic             [       HOLD_W-1:0]                  head_age_d;
+  home_snp_t                                             head_d;
+  logic                                                  next_valid_d;
+  logic                                                  next_live_d;
+  home_snp_t                                             next_d;
+  home_snp_t                                             snp_shown;
   logic                                                  snp_take;
-  logic                                                  snoop_event_q;
+  logic                                                  take_q;
+  logic             [ HOME_AGENT_W-1:0]                  last_agent_q;
+  logic             [   HOME_LTE_W-1:0]                  last_lte_q;
 
   // response checks
   logic                                                  rsp_push_ready;
@@ -154,6 +185,15 @@ module fau_home_snoop
     return index;
   endfunction
 
+  function automatic logic [HOME_AGENT_W-1:0] agent_index(logic [HOME_AGENTS-1:0] onehot);
+    logic [HOME_AGENT_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < HOME_AGENTS; i++) begin
+      if (onehot[i]) index = index | HOME_AGENT_W'(i);
+    end
+    return index;
+  endfunction
+
   // jobs
   assign snoop_table_job_ready = 1'b1;
   assign job_take = table_snoop_job_valid && snoop_table_job_ready;
@@ -165,88 +205,150 @@ module fau_home_snoop
     end
   end
 
-  // pick a job with a target whose queue was ready last cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) snp_ready_q <= '0;
-    else snp_ready_q <= agent_home_snp_ready;
+  // the port copy is registered for the channel, and the copy of ingress decides what is kept
+  assign agent_alive = ingress_agent_ready;
+  assign agent_open  = agent_home_ready;
+
+  // pick an agent with a target
+  always_comb begin
+    agent_waiting = '0;
+    for (int j = 0; j < HOME_LTE; j++) agent_waiting = agent_waiting | pending_q[j];
+    agent_waiting = agent_waiting & agent_alive;
   end
 
-  always_comb begin
-    for (int j = 0; j < HOME_LTE; j++) begin
-      job_sendable[j] = job_valid_q[j] && ((pending_q[j] & snp_ready_q & ingress_agent_ready) != '0);
-    end
-  end
+  assign agent_load = !pick_valid_q || !choice_found || choice_take;
 
   fau_rr_arb #(
-      .N(HOME_LTE)
-  ) u_job_arb (
+      .N(HOME_AGENTS)
+  ) u_agent_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (job_sendable),
-      .advance(1'b1),
-      .gnt    (job_gnt)
+      .req    (agent_waiting),
+      .advance(agent_load),
+      .gnt    (agent_gnt)
   );
-
-  assign pick_lte = lte_index(job_gnt);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_q <= 1'b0;
-      pick_lte_q   <= '0;
-    end else begin
-      pick_valid_q <= home_ready && (job_sendable != '0);
-      if (job_sendable != '0) pick_lte_q <= pick_lte;
+      pick_agent_q <= '0;
+    end else if (agent_load) begin
+      pick_valid_q <= home_ready && (agent_waiting != '0);
+      pick_agent_q <= agent_index(agent_gnt);
     end
   end
 
-  // pick an agent of that job, skipping the one on the channel now
-  assign snp_lte = snp_q.id[HOME_LTE_W-1:0];
+  // pick a job of that agent that is not on the channel, behind it or just taken
+  always_comb begin
+    for (int j = 0; j < HOME_LTE; j++) entry_waiting[j] = pending_q[j][pick_agent_q];
+    if (head_valid_q && (head_q.agent == pick_agent_q)) begin
+      entry_waiting[head_q.id[HOME_LTE_W-1:0]] = 1'b0;
+    end
+    if (next_valid_q && (next_q.agent == pick_agent_q)) begin
+      entry_waiting[next_q.id[HOME_LTE_W-1:0]] = 1'b0;
+    end
+    if (take_q && (last_agent_q == pick_agent_q)) entry_waiting[last_lte_q] = 1'b0;
+    if (!pick_valid_q || !agent_alive[pick_agent_q]) entry_waiting = '0;
+  end
+
+  fau_rr_arb #(
+      .N(HOME_LTE)
+  ) u_entry_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (entry_waiting),
+      .advance(choice_take),
+      .gnt    (entry_gnt)
+  );
 
   always_comb begin
-    agent_candidates = pending_q[pick_lte_q] & agent_home_snp_ready & ingress_agent_ready;
-    if (snp_valid_q && (snp_lte == pick_lte_q)) agent_candidates[snp_q.agent] = 1'b0;
-    if (!pick_valid_q) agent_candidates = '0;
-    agent_found = (agent_candidates != '0);
-    agent_pick  = '0;
-    for (int a = HOME_AGENTS - 1; a >= 0; a--) begin
-      if (agent_candidates[a]) agent_pick = HOME_AGENT_W'(a);
+    choice_line  = '0;
+    choice_share = 1'b0;
+    for (int j = 0; j < HOME_LTE; j++) begin
+      if (entry_gnt[j]) begin
+        choice_line  = choice_line | job_line_q[j];
+        choice_share = choice_share | (job_kind_q[j] == HOME_SNP_SHARE);
+      end
     end
+    choice_found = (entry_waiting != '0);
+    choice.agent = pick_agent_q;
+    choice.id    = HOME_SNP_ID_W'(lte_index(entry_gnt));
+    choice.kind  = choice_share ? HOME_SNP_SHARE : HOME_SNP_INVALIDATE;
+    choice.line  = choice_line;
   end
 
-  // A snoop is shown for one cycle and stays pending if it is not taken. Its agent's ready is
-  // registered from the port beside it, because the registered copy of ingress fans out to
-  // every unit and is too slow for the snoop channel. Both give the ready of the cycle before.
+  // A snoop that is not taken stays on the channel for SNP_HOLD cycles before it gives way to the
+  // one behind it, so that a ready that alternates still meets it. After a take the one behind is
+  // shown at once, selected by the take flop, which is all that the channel's ready reaches.
+  assign head_dead = !head_valid_q || !head_live_q || (take_q && head_last_q);
+  assign snp_shown = head_dead ? next_q : head_q;
+
+  assign home_agent_snp_valid = home_ready && (head_dead ? (next_valid_q && next_live_q) : 1'b1);
+  assign home_agent_snp = snp_shown;
+  assign snp_take = home_agent_snp_valid && agent_home_snp_ready[snp_shown.agent];
+  assign snoop_regs_snoop_event = take_q;
+
+  always_comb begin
+    head_keep    = !head_dead && agent_alive[head_q.agent];
+    next_keep    = next_valid_q && agent_alive[next_q.agent];
+    rotate       = head_keep && next_keep && (head_age_q == HOLD_W'(SNP_HOLD - 1));
+    head_stay    = head_keep && !rotate;
+    next_up      = !head_stay && next_keep;
+    next_stay    = head_stay && next_keep;
+
+    head_valid_d = head_stay || next_up || choice_found;
+    head_d       = head_stay ? head_q : (next_up ? next_q : choice);
+    head_last_d  = head_stay || (next_up && head_dead);
+
+    head_live_d  = agent_open[pick_agent_q];
+    if (head_stay) head_live_d = agent_open[head_q.agent];
+    else if (next_up) head_live_d = agent_open[next_q.agent];
+
+    head_age_d = '0;
+    if (head_stay) begin
+      head_age_d = (head_age_q == HOLD_W'(SNP_HOLD - 1)) ? head_age_q : head_age_q + 1'b1;
+    end else if (next_up && head_dead) begin
+      head_age_d = HOLD_W'(1);
+    end
+
+    next_valid_d = next_stay || ((head_stay || next_up) && choice_found);
+    next_d       = next_stay ? next_q : choice;
+    next_live_d  = next_stay ? agent_open[next_q.agent] : agent_open[pick_agent_q];
+    choice_take  = choice_found && !next_stay;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snp_valid_q   <= 1'b0;
-      snp_live_q    <= 1'b0;
-      snoop_event_q <= 1'b0;
+      head_valid_q <= 1'b0;
+      head_live_q  <= 1'b0;
+      head_last_q  <= 1'b0;
+      head_age_q   <= '0;
+      next_valid_q <= 1'b0;
+      next_live_q  <= 1'b0;
+      take_q       <= 1'b0;
     end else begin
-      snp_valid_q   <= agent_found;
-      snp_live_q    <= agent_home_ready[agent_pick];
-      snoop_event_q <= snp_take;
+      head_valid_q <= head_valid_d;
+      head_live_q  <= head_live_d;
+      head_last_q  <= head_last_d;
+      head_age_q   <= head_age_d;
+      next_valid_q <= next_valid_d;
+      next_live_q  <= next_live_d;
+      take_q       <= snp_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (agent_found) begin
-      snp_q.agent <= agent_pick;
-      snp_q.id    <= HOME_SNP_ID_W'(pick_lte_q);
-      snp_q.kind  <= job_kind_q[pick_lte_q];
-      snp_q.line  <= job_line_q[pick_lte_q];
-    end
+    if (head_valid_d) head_q <= head_d;
+    if (next_valid_d) next_q <= next_d;
+    last_agent_q <= snp_shown.agent;
+    last_lte_q   <= snp_shown.id[HOME_LTE_W-1:0];
   end
-
-  assign home_agent_snp_valid   = snp_valid_q && home_ready && snp_live_q;
-  assign home_agent_snp         = snp_q;
-  assign snp_take               = home_agent_snp_valid && agent_home_snp_ready[snp_q.agent];
-  assign snoop_regs_snoop_event = snoop_event_q;
 
   // response intake
   // A beat is judged by the agent's ready in the cycle it was taken, because its agent can be
   // reset while the beat waits in the queue behind a stalled hit.
-  assign rsp_push_entry.live    = agent_home_ready[agent_home_snprsp.agent];
-  assign rsp_push_entry.msg     = agent_home_snprsp;
+  assign rsp_push_entry.live = agent_home_ready[agent_home_snprsp.agent];
+  assign rsp_push_entry.msg  = agent_home_snprsp;
 
   fau_fifo #(
       .DEPTH(RSP_DEPTH),
@@ -386,7 +488,7 @@ module fau_home_snoop
       end
 
       sent[j] = '0;
-      if (snp_take && (snp_lte == HOME_LTE_W'(j))) sent[j][snp_q.agent] = 1'b1;
+      if (take_q && (last_lte_q == HOME_LTE_W'(j))) sent[j][last_agent_q] = 1'b1;
 
       answered[j] = '0;
       if (answer && (answer_lte == HOME_LTE_W'(j))) begin
@@ -394,22 +496,18 @@ module fau_home_snoop
         hit_d[j] = hit_q[j] || answer_hit;
         kept_d[j] = kept_q[j] || (answer_kept && (job_kind_q[j] == HOME_SNP_SHARE));
       end
-      outstanding_d[j] = outstanding_d[j] & ~answered[j];
+      pending_d[j] = pending_d[j] & ~sent[j];
+      outstanding_d[j] = (outstanding_d[j] | sent[j]) & ~answered[j];
 
-      // Targets of a reset agent count as answered with a miss. The snoop taken now stays out of
-      // this check and the compare to keep the channel's ready out of their wide ORs. Its agent
-      // is ready in ingress_agent_ready, so it cannot add a loss.
+      // targets of a reset agent count as answered with a miss
       if (((pending_d[j] & ~ingress_agent_ready) | (outstanding_d[j] & agent_gone)) != '0) begin
         lost_d[j] = 1'b1;
       end
       pending_d[j] = pending_d[j] & ingress_agent_ready;
       outstanding_d[j] = outstanding_d[j] & ~agent_gone;
 
-      entry_update[j] = (sent[j] != '0) || (pending_d[j] != pending_q[j])
-          || (outstanding_d[j] != outstanding_q[j])
+      entry_update[j] = (pending_d[j] != pending_q[j]) || (outstanding_d[j] != outstanding_q[j])
           || (hit_d[j] != hit_q[j]) || (kept_d[j] != kept_q[j]) || (lost_d[j] != lost_q[j]);
-      pending_d[j] = pending_d[j] & ~sent[j];
-      outstanding_d[j] = (outstanding_d[j] | sent[j]) & ~answered[j] & ~agent_gone;
     end
   end
 

@@ -1,6 +1,8 @@
 module fau_home_snoop_chk
   import fau_home_pkg::*;
-(
+#(
+    parameter int unsigned SNP_HOLD = 4
+) (
     input logic clk,
     input logic rst_n,
     input logic home_ready,
@@ -23,6 +25,7 @@ module fau_home_snoop_chk
     input home_fb_beat_t snoop_data_beat,
     input logic          data_snoop_beat_ready,
 
+    input logic [HOME_AGENTS-1:0] agent_home_ready,
     input logic [HOME_AGENTS-1:0] ingress_agent_ready,
 
     input logic      snoop_regs_err_valid,
@@ -43,19 +46,28 @@ module fau_home_snoop_chk
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  logic                  job_take;
-  logic                  snp_take;
-  logic                  beat_take;
-  logic [HOME_LTE_W-1:0] snp_lte;
-  logic [HOME_LTE_W-1:0] open_lte;
+  localparam int unsigned RUN_W = 8;
+
+  logic                       job_take;
+  logic                       snp_take;
+  logic                       beat_take;
+  logic      [HOME_LTE_W-1:0] snp_lte;
+  logic      [HOME_LTE_W-1:0] open_lte;
 
   // jobs accepted and not yet reported done
-  logic [  HOME_LTE-1:0] job_open_q;
-  logic [  HOME_LTE-1:0] job_hit_q;
-  logic [  HOME_LTE-1:0] beat1_due_q;
-  logic                  job_line_taken;
-  logic                  pending_overlap;
-  logic                  idle_with_targets;
+  logic      [  HOME_LTE-1:0] job_open_q;
+  logic      [  HOME_LTE-1:0] job_hit_q;
+  logic      [  HOME_LTE-1:0] beat1_due_q;
+  logic                       job_line_taken;
+  logic                       pending_overlap;
+  logic                       idle_with_targets;
+
+  // cycles in a row that the snoop on the channel has been shown without a take
+  logic                       prev_valid_q;
+  logic                       prev_take_q;
+  home_snp_t                  prev_snp_q;
+  logic      [     RUN_W-1:0] shown_run_q;
+  logic      [     RUN_W-1:0] shown_run;
 
   assign job_take  = table_snoop_job_valid && snoop_table_job_ready;
   assign snp_take  = home_agent_snp_valid && agent_home_snp_ready[home_agent_snp.agent];
@@ -79,6 +91,32 @@ module fau_home_snoop_chk
         if (snoop_data_beat.beat) job_hit_q[snoop_data_beat.lte] <= 1'b1;
       end
     end
+  end
+
+  always_comb begin
+    shown_run = '0;
+    if (home_agent_snp_valid) begin
+      shown_run = RUN_W'(1);
+      if (prev_valid_q && !prev_take_q && (home_agent_snp == prev_snp_q)) begin
+        shown_run = (shown_run_q == '1) ? shown_run_q : shown_run_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_q <= 1'b0;
+      prev_take_q  <= 1'b0;
+      shown_run_q  <= '0;
+    end else begin
+      prev_valid_q <= home_agent_snp_valid;
+      prev_take_q  <= snp_take;
+      shown_run_q  <= shown_run;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    prev_snp_q <= home_agent_snp;
   end
 
   always_comb begin
@@ -147,6 +185,15 @@ module fau_home_snoop_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     home_agent_snp_valid |-> ingress_agent_ready[home_agent_snp.agent]);
 
+  // a snoop that is not taken stays on the channel for SNP_HOLD cycles while its agent is up
+  a_snp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    home_agent_snp_valid && !snp_take && (32'(shown_run) < SNP_HOLD) &&
+        agent_home_ready[home_agent_snp.agent] |=>
+        home_agent_snp_valid && $stable(
+      home_agent_snp
+  ));
+
   a_snp_line_of_job :
   assert property (@(posedge clk) disable iff (!rst_n)
     home_agent_snp_valid |-> home_agent_snp.line == job_line_q[snp_lte]);
@@ -189,7 +236,9 @@ module fau_home_snoop_chk
 
 endmodule
 
-bind fau_home_snoop fau_home_snoop_chk u_fau_home_snoop_chk (
+bind fau_home_snoop fau_home_snoop_chk #(
+    .SNP_HOLD(SNP_HOLD)
+) u_fau_home_snoop_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .home_ready             (home_ready),
@@ -205,6 +254,7 @@ bind fau_home_snoop fau_home_snoop_chk u_fau_home_snoop_chk (
     .snoop_data_beat_valid  (snoop_data_beat_valid),
     .snoop_data_beat        (snoop_data_beat),
     .data_snoop_beat_ready  (data_snoop_beat_ready),
+    .agent_home_ready       (agent_home_ready),
     .ingress_agent_ready    (ingress_agent_ready),
     .snoop_regs_err_valid   (snoop_regs_err_valid),
     .snoop_regs_err         (snoop_regs_err),
