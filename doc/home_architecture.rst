@@ -394,8 +394,10 @@ engine keeps one job per line table entry and sends up to one snoop per
 cycle. Each response is checked against the outstanding snoops of its id and
 agent. A hit's two beats go to the fill buffer row of the entry. When every
 target has answered, the engine reports ``snoop_table_done`` with ``hit``,
-``kept`` and ``lost``. A target whose ready falls counts as answered with a
-miss, and ``lost`` is set if it had not answered a hit.
+``kept`` and ``lost``. A target whose agent is low in ``ingress_agent_ready``
+or set in ``ingress_sweep_mask`` counts as answered with a miss, whether it
+came with the job or was already pending, and ``lost`` is set if it had not
+answered a hit.
 
 The next snoop is chosen in two registered steps: an agent with a pending
 target by round robin over the agents, then one of that agent's jobs by round

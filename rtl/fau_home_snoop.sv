@@ -29,6 +29,7 @@ module fau_home_snoop
 
     input logic [HOME_AGENTS-1:0] agent_home_ready,
     input logic [HOME_AGENTS-1:0] ingress_agent_ready,
+    input logic [HOME_AGENTS-1:0] ingress_sweep_mask,
 
     output logic      snoop_regs_err_valid,
     output home_err_t snoop_regs_err,
@@ -205,9 +206,10 @@ module fau_home_snoop
     end
   end
 
-  // the port copy is registered for the channel, and the copy of ingress decides what is kept
-  assign agent_alive = ingress_agent_ready;
-  assign agent_open  = agent_home_ready;
+  // An agent in reset or still being swept holds nothing, so its targets are dropped. The port
+  // copy is registered for the channel, and the copy of ingress decides what is kept.
+  assign agent_alive = ingress_agent_ready & ~ingress_sweep_mask;
+  assign agent_open  = agent_home_ready & ~ingress_sweep_mask;
 
   // pick an agent with a target
   always_comb begin
@@ -394,7 +396,7 @@ module fau_home_snoop
       if ((32'(rsp_count) > i) && held_q[i].live) rsp_held[held_q[i].agent] = 1'b1;
     end
   end
-  assign agent_gone = ~ingress_agent_ready & ~rsp_held;
+  assign agent_gone = ~agent_alive & ~rsp_held;
 
   // response checks
   assign rsp_lte = rsp.id[HOME_LTE_W-1:0];
@@ -431,7 +433,7 @@ module fau_home_snoop
   assign open_set = rsp_take && rsp_live && !rsp_continues && rsp.hit && !rsp.beat;
   // a hit whose agent goes down before its beat 1 is dropped quietly, from the cycle its ready
   // falls at the port, since another agent's response may be taken in that cycle
-  assign open_lost = open_q && !(ingress_agent_ready[open_agent_q] && agent_home_ready[open_agent_q])
+  assign open_lost = open_q && !(agent_alive[open_agent_q] && agent_home_ready[open_agent_q])
       && !rsp_held[open_agent_q];
   assign open_clear = (rsp_take && rsp_live) || open_lost;
 
@@ -500,10 +502,10 @@ module fau_home_snoop
       outstanding_d[j] = (outstanding_d[j] | sent[j]) & ~answered[j];
 
       // targets of a reset agent count as answered with a miss
-      if (((pending_d[j] & ~ingress_agent_ready) | (outstanding_d[j] & agent_gone)) != '0) begin
+      if (((pending_d[j] & ~agent_alive) | (outstanding_d[j] & agent_gone)) != '0) begin
         lost_d[j] = 1'b1;
       end
-      pending_d[j] = pending_d[j] & ingress_agent_ready;
+      pending_d[j] = pending_d[j] & agent_alive;
       outstanding_d[j] = outstanding_d[j] & ~agent_gone;
 
       entry_update[j] = (pending_d[j] != pending_q[j]) || (outstanding_d[j] != outstanding_q[j])

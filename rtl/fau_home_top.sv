@@ -316,6 +316,7 @@ module fau_home_top
       .data_snoop_beat_ready  (data_snoop_beat_ready),
       .agent_home_ready       (agent_home_ready),
       .ingress_agent_ready    (ingress_agent_ready),
+      .ingress_sweep_mask     (ingress_sweep_mask),
       .snoop_regs_err_valid   (snoop_regs_err_valid),
       .snoop_regs_err         (snoop_regs_err),
       .snoop_regs_snoop_event (unit_regs_events.snoop)

@@ -27,6 +27,7 @@ module fau_home_snoop_chk
 
     input logic [HOME_AGENTS-1:0] agent_home_ready,
     input logic [HOME_AGENTS-1:0] ingress_agent_ready,
+    input logic [HOME_AGENTS-1:0] ingress_sweep_mask,
 
     input logic      snoop_regs_err_valid,
     input home_err_t snoop_regs_err,
@@ -185,11 +186,15 @@ module fau_home_snoop_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     home_agent_snp_valid |-> ingress_agent_ready[home_agent_snp.agent]);
 
+  a_snp_agent_swept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    home_agent_snp_valid |-> !ingress_sweep_mask[home_agent_snp.agent]);
+
   // a snoop that is not taken stays on the channel for SNP_HOLD cycles while its agent is up
   a_snp_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     home_agent_snp_valid && !snp_take && (32'(shown_run) < SNP_HOLD) &&
-        agent_home_ready[home_agent_snp.agent] |=>
+        agent_home_ready[home_agent_snp.agent] && !ingress_sweep_mask[home_agent_snp.agent] |=>
         home_agent_snp_valid && $stable(
       home_agent_snp
   ));
@@ -256,6 +261,7 @@ bind fau_home_snoop fau_home_snoop_chk #(
     .data_snoop_beat_ready  (data_snoop_beat_ready),
     .agent_home_ready       (agent_home_ready),
     .ingress_agent_ready    (ingress_agent_ready),
+    .ingress_sweep_mask     (ingress_sweep_mask),
     .snoop_regs_err_valid   (snoop_regs_err_valid),
     .snoop_regs_err         (snoop_regs_err),
     .snoop_regs_snoop_event (snoop_regs_snoop_event),
