@@ -231,9 +231,10 @@ overlap.
    memory write is accepted by the memory interface, and the way of an
    allocation is free. Write the new entry (``table_sf_update`` with
    ``write``), with every agent in ``ingress_sweep_mask`` or not ready
-   removed, and with the requester removed if it was reset. The claim is
-   released when the entry retires or the new state is INVALID. Then the next
-   request of the queue starts.
+   removed, and with the requester removed if it was reset. An owner that
+   kept a copy after a SHARE is recorded as a sharer only if it was not
+   reset after the lookup. The claim is released when the entry retires or
+   the new state is INVALID. Then the next request of the queue starts.
 
 A write-back pool transaction looks its line up without ``alloc``. A hit whose
 owner is the writer clears the entry, anything else is a ``WB_OWNER`` error

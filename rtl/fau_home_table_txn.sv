@@ -311,7 +311,7 @@ module fau_home_table_txn
     base_entry.holders = req_bit;
     if (!op_own) begin
       if (rec_q.state == HOME_SF_SHARED) base_entry.holders = rec_q.holders | req_bit;
-      else if (owner_other && snoop_hit_q && snoop_kept_q)
+      else if (owner_other && snoop_hit_q && snoop_kept_q && !owner_reset_q)
         base_entry.holders = req_bit | agent_bit(owner_q);
     end
     remove_mask = sweep_mask | ~agent_ready;
