@@ -867,6 +867,11 @@ the grant it asked for, unless its agent was reset. After draining, memory
 must equal the golden value of every line touched and the error log must be
 empty. A cycle watchdog fails a test whose request waits too long.
 
+A snoop that the home shows to an agent and withdraws must be taken before
+that agent's snoop ready has been high for 64 cycles (``SNOOP_READY_LIMIT``)
+in which the channel carried no other snoop. Tests can give one agent a
+snoop ready of its own, a repeating pattern or a percentage per cycle.
+
 ============================  ==============================================================
 Model                         Behaviour and checks
 ============================  ==============================================================

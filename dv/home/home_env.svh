@@ -14,6 +14,16 @@ class home_env;
   longint                snp_due[HOME_AGENTS][$];
   bit                    fabric_hold[HOME_AGENTS];
 
+  // snoop readies that a test sets for one agent, a repeating pattern or a percentage
+  bit                    snp_ready_pattern[HOME_AGENTS][$];
+  longint                snp_pattern_start[HOME_AGENTS];
+  int                    snp_ready_pct_of[HOME_AGENTS];
+
+  // every snoop taken, and the ready-high cycles of an agent since the home showed it a snoop
+  // that it has not taken
+  home_snoop_take_t      snoop_log[$];
+  int                    snoop_waiting[HOME_AGENTS][line_t];
+
   // what each channel into the home presents, held until taken
   home_request           req_cur;
   home_ack_msg           ack_cur;
@@ -52,6 +62,7 @@ class home_env;
       agents[a] = new(a, cfg);
       reference.agents[a] = agents[a];
       agent_ready[a] = 1;
+      snp_ready_pct_of[a] = -1;
     end
   endfunction
 
@@ -123,6 +134,28 @@ class home_env;
     b.snprsp.beat = beat;
     b.snprsp.data = data;
     raw_q[3].push_back(b);
+  endfunction
+
+  function void set_snoop_pattern(int a, bit pattern[$]);
+    snp_ready_pattern[a] = pattern;
+    snp_pattern_start[a] = home_report::cycle + 1;
+  endfunction
+
+  // a negative percentage gives the agent the configured readiness again
+  function void set_snoop_ready(int a, int pct);
+    snp_ready_pattern[a].delete();
+    snp_ready_pct_of[a] = pct;
+  endfunction
+
+  function bit snoop_ready_draw(int a);
+    int size = snp_ready_pattern[a].size();
+    int phase;
+    if (size > 0) begin
+      phase = int'((home_report::cycle - snp_pattern_start[a]) % longint'(size));
+      return snp_ready_pattern[a][phase];
+    end
+    if (snp_ready_pct_of[a] >= 0) return $urandom_range(99) < snp_ready_pct_of[a];
+    return $urandom_range(99) < cfg.snp_ready_pct;
   endfunction
 
   function bit gap();
@@ -242,7 +275,7 @@ class home_env;
       vif.agent_home_fill_ready[a] = !fabric_hold[a] && fill_q[a].size() < int'(cfg.queue_depth)
           && $urandom_range(99) < cfg.fill_ready_pct;
       vif.agent_home_snp_ready[a] = !fabric_hold[a] && snp_q[a].size() < int'(cfg.queue_depth)
-          && $urandom_range(99) < cfg.snp_ready_pct;
+          && snoop_ready_draw(a);
     end
   endfunction
 
@@ -359,8 +392,46 @@ class home_env;
         snp_q[a].push_back(snp);
         snp_due[a].push_back(home_report::cycle + longint'($urandom_range(cfg.deliver_delay_max)));
       end
+      snoop_log.push_back('{agent: a, line: snp.line, kind: snp.kind, cycle: home_report::cycle});
     end
+    check_snoop_wait();
     ready_seen = agent_ready;
+  endfunction
+
+  // A snoop that the home has shown and withdrawn must be taken before its agent's ready has
+  // been high for snoop_ready_limit cycles. Cycles in which the channel carries another snoop
+  // are not counted, because the home sends one snoop per cycle.
+  function void check_snoop_wait();
+    bit taken = vif.home_agent_snp_valid && vif.agent_home_snp_ready[vif.home_agent_snp.agent];
+    if (vif.home_agent_snp_valid) begin
+      int a = int'(vif.home_agent_snp.agent);
+      line_t line = vif.home_agent_snp.line;
+      if (taken) snoop_waiting[a].delete(line);
+      else if (agent_ready[a] && !snoop_waiting[a].exists(line)) snoop_waiting[a][line] = 0;
+    end
+    if (taken) return;
+    for (int a = 0; a < HOME_AGENTS; a++) begin
+      line_t line;
+      line_t late[$];
+      if (!vif.agent_home_snp_ready[a] || !agent_ready[a] || snoop_waiting[a].first(line) == 0) continue;
+      do begin
+        if (++snoop_waiting[a][line] > int'(cfg.snoop_ready_limit)) late.push_back(line);
+      end while (snoop_waiting[a].next(line) != 0);
+      foreach (late[i]) begin
+        home_report::error($sformatf("snoop of line %h shown to agent %0d not taken in %0d cycles of its ready with the channel free",
+                                     late[i], a, cfg.snoop_ready_limit));
+        snoop_waiting[a].delete(late[i]);
+      end
+    end
+  endfunction
+
+  function int snoops_taken(int a, line_t line, longint after = -1, int kind = -1);
+    int n = 0;
+    foreach (snoop_log[i])
+      if (snoop_log[i].agent == a && snoop_log[i].line == line && snoop_log[i].cycle > after
+          && (kind < 0 || int'(snoop_log[i].kind) == kind))
+        n++;
+    return n;
   endfunction
 
   // the fabric keeps each agent's order, and the agent takes what reaches it
@@ -454,6 +525,7 @@ class home_env;
       fill_due[a].delete();
       snp_q[a].delete();
       snp_due[a].delete();
+      snoop_waiting[a].delete();
     end
     req_cur = null;
     ack_cur = null;
@@ -492,6 +564,7 @@ class home_env;
     fill_due[a].delete();
     snp_q[a].delete();
     snp_due[a].delete();
+    snoop_waiting[a].delete();
     if (req_cur != null && req_cur.agent == a) req_cur = null;
     if (ack_cur != null && ack_cur.agent == a) ack_cur = null;
     if (wb_cur != null && wb_cur.agent == a) wb_cur = null;

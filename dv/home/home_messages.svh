@@ -62,3 +62,10 @@ class home_raw_beat;
   home_wb_t     wb;
   home_snprsp_t snprsp;
 endclass
+
+typedef struct {
+  int             agent;
+  line_t          line;
+  home_snp_kind_e kind;
+  longint         cycle;
+} home_snoop_take_t;

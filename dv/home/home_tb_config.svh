@@ -30,6 +30,7 @@ class home_config;
 
   // limits
   int unsigned watchdog = 20000;
+  int unsigned snoop_ready_limit = 64;
   longint unsigned test_cycles = 2000000;
   bit trace;
 
@@ -56,6 +57,7 @@ class home_config;
     void'($value$plusargs("GAP_PCT=%d", gap_pct));
     void'($value$plusargs("MEM_READY_PCT=%d", mem_ready_pct));
     void'($value$plusargs("WATCHDOG=%d", watchdog));
+    void'($value$plusargs("SNOOP_READY_LIMIT=%d", snoop_ready_limit));
     void'($value$plusargs("TEST_CYCLES=%d", test_cycles));
     always_dirty = $test$plusargs("ALWAYS_DIRTY");
     trace = $test$plusargs("TRACE");
