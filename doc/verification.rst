@@ -867,6 +867,16 @@ the grant it asked for, unless its agent was reset. After draining, memory
 must equal the golden value of every line touched and the error log must be
 empty. A cycle watchdog fails a test whose request waits too long.
 
+The reference also keeps the holders that the home may have on record for
+each line, and every snoop must go to one of them. An agent joins the record
+of a line when it is filled with it. It leaves it when it answers an
+INVALIDATE, when it answers a SHARE without keeping a copy, when another agent
+is granted the line OWNED and when its ready falls. An agent that was reset
+therefore stays off the record through its sweep until it is filled with the
+line again, and a reset owner that kept a copy at a SHARE is not a sharer.
+Shared copies that an agent drops silently stay on the record, as they do in
+the home.
+
 A snoop that the home shows to an agent and withdraws must be taken before
 that agent's snoop ready has been high for 64 cycles (``SNOOP_READY_LIMIT``)
 in which the channel carried no other snoop. Tests can give one agent a

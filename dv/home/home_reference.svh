@@ -20,6 +20,11 @@ class home_reference;
   int             snoop_open[line_t][int];
   longint         snoop_sent_cycle[line_t][int];
 
+  // The holders that the home may have on record for a line: agents filled with it and since
+  // neither invalidated, left without a copy by a SHARE nor reset. SHARED copies dropped
+  // silently stay on record, as they do in the home.
+  bit             recorded[line_t][int];
+
   longint         accepted;
   longint         fills;
   longint         snoops;
@@ -121,7 +126,13 @@ class home_reference;
     else ack_window[r.line] = 1;
     if (ack_window_agent[r.line].exists(a)) ack_window_agent[r.line][a]++;
     else ack_window_agent[r.line][a] = 1;
+    if (r.grant_owned) recorded.delete(r.line);
+    recorded[r.line][a] = 1;
     touch(r.line);
+  endfunction
+
+  function bit on_record(line_t line, int a);
+    return recorded.exists(line) && recorded[line].exists(a);
   endfunction
 
   // After an agent reset the line holds the value last returned to the home, the one before
@@ -170,12 +181,17 @@ class home_reference;
     if (snoop_open.exists(snp.line) && snoop_open[snp.line].exists(a))
       home_report::error($sformatf("second snoop of line %h to agent %0d before the first was answered",
                                    snp.line, a));
+    if (agent_ready && !on_record(snp.line, a))
+      home_report::error($sformatf("%s of line %h to agent %0d, which holds nothing on the home's record",
+                                   snp.kind.name(), snp.line, a));
     snoop_open[snp.line][a] = int'(snp.id);
     snoop_sent_cycle[snp.line][a] = home_report::cycle;
     touch(snp.line);
   endfunction
 
   function void on_snoop_answer(home_snp_answer answer);
+    if ((answer.kind == HOME_SNP_INVALIDATE || !answer.kept) && on_record(answer.line, answer.agent))
+      recorded[answer.line].delete(answer.agent);
     if (snoop_open.exists(answer.line)) begin
       snoop_open[answer.line].delete(answer.agent);
       snoop_sent_cycle[answer.line].delete(answer.agent);
@@ -235,6 +251,7 @@ class home_reference;
         close_ack_window(lines[i], a);
     end
     foreach (snoop_open[line]) if (snoop_open[line].exists(a)) snoop_open[line].delete(a);
+    foreach (recorded[line]) if (recorded[line].exists(a)) recorded[line].delete(a);
   endfunction
 
   // after a reset of the home, memory is the only copy left
@@ -245,6 +262,7 @@ class home_reference;
     ack_window_agent.delete();
     snoop_open.delete();
     snoop_sent_cycle.delete();
+    recorded.delete();
     foreach (golden[line]) golden[line] = mem.peek(line);
     uncertain.delete();
     last_fill_open = 0;

@@ -423,7 +423,8 @@ what does not.
 
 Each feature is exercised by the tests named beside it against the testbench's
 reference (a golden value per line, single writer and several readers over
-the agents' states, every fill checked, every request answered once).
+the agents' states, every fill checked, every snoop sent to a holder on the
+home's record, every request answered once).
 
 | feature | tests |
 |---------|-------|
