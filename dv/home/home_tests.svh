@@ -26,6 +26,10 @@ class home_tests;
   localparam int SHARE = 1;
   // requests the home holds ahead of its request buffer
   localparam int REQ_AHEAD = 2;
+  // The specification gives no latency for a snoop, so a generous bound is used instead. A snoop
+  // must be taken within this many cycles of its request's acceptance while its agent's ready
+  // is high often enough, and the fill must follow within as many cycles of the snoop.
+  localparam int SNOOP_BOUND = 200;
 
   home_env    env;
   home_config cfg;
@@ -121,6 +125,8 @@ class home_tests;
       "reset_ack_leaving_queue":      reset_ack_leaving_queue();
       "reset_wb_queued":              reset_wb_queued();
       "reset_owner_before_snoop":     reset_owner_before_snoop();
+      "snoop_ready_toggling":         snoop_ready_toggling();
+      "snoop_ready_random":           snoop_ready_random();
       default: home_report::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1966,6 +1972,82 @@ class home_tests;
         env.wait_filled(owned);
         settle();
       end
+    end
+    env.drain();
+  endtask
+
+  function void ready_pattern(int index, output bit pattern[$]);
+    case (index)
+      0: pattern = '{1'b1, 1'b0};
+      1: pattern = '{1'b0, 1'b1};
+      2: pattern = '{1'b1, 1'b1, 1'b0, 1'b0};
+      default: pattern = '{1'b1, 1'b0, 1'b0};
+    endcase
+  endfunction
+
+  function string pattern_name(bit pattern[$]);
+    string name = "";
+    foreach (pattern[i]) name = {name, i == 0 ? "" : ",", pattern[i] ? "1" : "0"};
+    return name;
+  endfunction
+
+  // The owner's snoop ready, set by the caller, holds while another agent's ReadOwn snoops it.
+  // If the snoop misses its bound the owner's ready is held high, so that the test goes on
+  // and reports the fill as well.
+  task snoop_owner_under_ready(int owner, int requester, line_t line, string what,
+                               int snoop_limit);
+    home_request r;
+    int earlier;
+    longint taken = -1;
+    earlier = env.snoops_taken(owner, line);
+    env.cycles($urandom_range(7));
+    r = env.agents[requester].request(line, HOME_OP_READ_OWN);
+    for (int n = 0; n < 200 && !r.accepted; n++) env.cycles(1);
+    if (!r.accepted) home_report::error($sformatf("%s: %s not accepted", what, r.describe()));
+    while (taken < 0 && home_report::cycle - r.accept_cycle <= longint'(snoop_limit)) begin
+      env.cycles(1);
+      if (env.snoops_taken(owner, line) > earlier) taken = home_report::cycle;
+    end
+    if (taken < 0) begin
+      home_report::error($sformatf("%s: INVALIDATE of line %h to agent %0d not taken within %0d cycles of the request's acceptance",
+                                   what, line, owner, snoop_limit));
+      env.set_snoop_ready(owner, 100);
+      taken = home_report::cycle;
+    end
+    while (!r.installed && home_report::cycle - taken <= longint'(SNOOP_BOUND)) env.cycles(1);
+    if (!r.installed)
+      home_report::error($sformatf("%s: %s not filled within %0d cycles of the snoop", what,
+                                   r.describe(), SNOOP_BOUND));
+    env.set_snoop_ready(owner, -1);
+    env.wait_filled(r);
+    env.agents[requester].write(line);
+    settle();
+    expect_snoops(owner, line, 1, INVALIDATE, what);
+    expect_state(requester, line, AGENT_OWNED);
+  endtask
+
+  // the owner's snoop ready repeats 1,0 / 0,1 / 1,1,0,0 / 1,0,0
+  task snoop_ready_toggling();
+    for (int p = 0; p < 4; p++) begin
+      line_t line = BASE + 42'h9000 + line_t'(p);
+      bit pattern[$];
+      ready_pattern(p, pattern);
+      own(20, line);
+      env.set_snoop_pattern(20, pattern);
+      snoop_owner_under_ready(20, 3, line, {"snoop ready ", pattern_name(pattern)}, SNOOP_BOUND);
+    end
+    env.drain();
+  endtask
+
+  // The owner's snoop ready is high one cycle in ten. A wait of 100 cycles with ready low
+  // throughout has odds of 0.9^100, about 3e-5, so the snoop bound is raised by 100 cycles.
+  task snoop_ready_random();
+    for (int i = 0; i < 6; i++) begin
+      line_t line = BASE + 42'h9010 + line_t'(i);
+      own(20, line);
+      env.set_snoop_ready(20, 10);
+      snoop_owner_under_ready(20, 3, line, $sformatf("random snoop ready, line %0d", i),
+                              SNOOP_BOUND + 100);
     end
     env.drain();
   endtask
