@@ -127,6 +127,7 @@ class home_tests;
       "reset_owner_before_snoop":     reset_owner_before_snoop();
       "snoop_ready_toggling":         snoop_ready_toggling();
       "snoop_ready_random":           snoop_ready_random();
+      "reset_holder_during_txn":      reset_holder_during_txn();
       default: home_report::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -2049,6 +2050,59 @@ class home_tests;
       snoop_owner_under_ready(20, 3, line, $sformatf("random snoop ready, line %0d", i),
                               SNOOP_BOUND + 100);
     end
+    env.drain();
+  endtask
+
+  // A holder is reset while a transaction of its line runs, and must not be snooped for the
+  // line again. In input A a sharer's ready falls two or three cycles after another agent's
+  // ReadOwn is accepted. In input B an owner keeps a copy at a SHARE and is reset for longer
+  // than its sweep before the transaction records its holders.
+  task reset_holder_during_txn();
+    line_t a_line = line_t'(42'h1302);
+    line_t b_line = BASE + 42'h9100;
+    home_request r;
+    home_request reader;
+    longint fall;
+
+    // input A
+    for (int delay = 2; delay <= 3; delay++) begin
+      share(22, a_line);
+      r = env.agents[30].request(a_line, HOME_OP_READ_OWN);
+      for (int n = 0; n < 200 && !r.accepted; n++) env.cycles(1);
+      env.cycles(delay - 1);
+      fall = home_report::cycle + 1;
+      env.reset_agent(22, 2, 1);
+      env.wait_filled(r);
+      env.agents[30].write(a_line);
+      settle(100);
+      if (env.snoops_taken(22, a_line, fall) != 0)
+        home_report::error($sformatf("input A, delay %0d: agent 22 snooped %0d times for line %h after its ready fell",
+                                     delay, env.snoops_taken(22, a_line, fall), a_line));
+      void'(env.agents[30].evict(a_line));
+      settle();
+    end
+
+    // input B
+    own(17, b_line);
+    env.agents[17].keep_choice = 1;
+    env.agents[38].hold_acks = 1;
+    reader = env.agents[38].request(b_line, HOME_OP_READ_SHARED);
+    env.wait_filled(reader);
+    expect_snoops(17, b_line, 1, SHARE, "input B");
+    expect_state(17, b_line, AGENT_SHARED);
+    fall = home_report::cycle + 1;
+    env.reset_agent(17, 238, 1);
+    env.cycles(10);
+    env.agents[38].release_all();
+    settle(100);
+    r = env.agents[18].request(b_line, HOME_OP_READ_OWN);
+    env.wait_filled(r);
+    env.agents[18].write(b_line);
+    settle();
+    if (env.snoops_taken(17, b_line, fall, INVALIDATE) != 0)
+      home_report::error($sformatf("input B: agent 17 got an INVALIDATE of line %h after its reset",
+                                   b_line));
+    expect_snoops(38, b_line, 1, INVALIDATE, "input B");
     env.drain();
   endtask
 endclass
