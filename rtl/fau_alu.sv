@@ -122,6 +122,8 @@ module fau_alu
   alu_op_t                        w_op_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [    ROW_W-1:0] w_row_q;
+  logic           [    ROW_W-1:0] w_old_row_q;
+  logic           [ROW_LANES-1:0] changed_w;
   logic           [   OPND_W-1:0] w_data_q;
   logic           [         63:0] w_value_q;
   logic                           w_write_q;
@@ -312,6 +314,7 @@ module fau_alu
     if (x_valid_q) begin
       w_op_q      <= x_op_q;
       w_row_q     <= row_new_x;
+      w_old_row_q <= x_forward_q ? w_row_q : x_row_q;
       w_data_q    <= x_op_q.nr ? '0 : old_value_x;
       w_value_q   <= x_op_q.recheck ? old_value_x[63:0] : x_cmp_value_q;
       w_differs_q <= !equal_x;
@@ -341,6 +344,11 @@ module fau_alu
   assign alu_sched_done_valid = w_valid_q && !w_op_q.recheck;
   assign alu_sched_done_region = w_op_q.region;
 
+  // the old row is compared in W, which keeps the compare out of the forwarding loop
+  for (genvar lane = 0; lane < ROW_LANES; lane++) begin : g_changed
+    assign changed_w[lane] = (w_row_q[32*lane+:32] != w_old_row_q[32*lane+:32]);
+  end
+
   assign alu_sync_evt_valid = w_valid_q && (w_op_q.recheck || w_park_q || w_watched_q);
   assign alu_sync_evt.kind = w_op_q.recheck ? EV_RECHECK : (w_park_q ? EV_PARK : EV_WRITE);
   assign alu_sync_evt.loc = w_op_q.loc;
@@ -350,7 +358,8 @@ module fau_alu
   assign alu_sync_evt.tag = w_op_q.tag;
   assign alu_sync_evt.size = w_op_q.size;
   assign alu_sync_evt.offset = w_op_q.offset;
-  assign alu_sync_evt.value = w_value_q;
+  assign alu_sync_evt.changed = changed_w;
+  assign alu_sync_evt.value = w_write_q ? w_row_q : ROW_W'(w_value_q);
   assign alu_sync_evt.timeout = w_op_q.timeout;
 
   // occupancy of R, D, X and W

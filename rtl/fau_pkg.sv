@@ -11,6 +11,7 @@ package fau_pkg;
   parameter int unsigned BEAT_W = 256;
   parameter int unsigned ROW_W = 128;
   parameter int unsigned WORDPAIRS = 2 * BEAT_W / ROW_W;
+  parameter int unsigned ROW_LANES = ROW_W / 32;
 
   // FAU_REDUCED selects the small build used by the layout runs and the formal proofs
 `ifdef FAU_REDUCED
@@ -313,6 +314,8 @@ package fau_pkg;
     EV_RECHECK = 2'd2
   } fau_evt_e;
 
+  // value is a park's compare value, a recheck's word or a write's new row, whose changed
+  // 32-bit lanes are marked in changed
   typedef struct packed {
     fau_evt_e             kind;
     fau_loc_t             loc;
@@ -322,7 +325,8 @@ package fau_pkg;
     logic [TAG_W-1:0]     tag;
     fau_size_e            size;
     logic [5:0]           offset;
-    logic [63:0]          value;
+    logic [ROW_LANES-1:0] changed;
+    logic [ROW_W-1:0]     value;
     logic [TIMEOUT_W-1:0] timeout;
   } fau_sync_evt_t;
 

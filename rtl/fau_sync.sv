@@ -13,9 +13,6 @@ module fau_sync
     output logic                      sync_store_loss_ready,
     input  logic                      regs_sync_bar_reset_valid,
     input  logic          [BAR_W-1:0] regs_sync_bar_reset_id,
-    output logic                      sync_sched_recheck_valid,
-    output fau_issue_t                sync_sched_recheck,
-    input  logic                      sched_sync_recheck_ready,
     output logic                      sync_sched_throttle,
     output logic                      sync_egress_rsp_valid,
     output fau_rsp_t                  sync_egress_rsp,
@@ -33,55 +30,51 @@ module fau_sync
   localparam int unsigned USED_W = $clog2(NUM_WAITERS + 1);
   localparam int unsigned RSP_DEPTH = 4;
   localparam int unsigned RSP_CNT_W = $clog2(RSP_DEPTH + 1);
-  localparam int unsigned RECHECK_DEPTH = 3;
-  localparam int unsigned RECHECK_CNT_W = $clog2(RECHECK_DEPTH + 1);
+  localparam int unsigned WAKE_BUFFERS = 4;
+  localparam int unsigned BUFFER_W = $clog2(WAKE_BUFFERS);
   localparam int unsigned PAYLOAD_RAM_W = 128;
 
-  typedef enum logic [1:0] {
-    ANS_RECHECK = 2'd0,
-    ANS_TIMEOUT = 2'd1,
-    ANS_ABORTED = 2'd2,
-    ANS_RELEASE = 2'd3
+  typedef enum logic [2:0] {
+    ANS_RECHECK = 3'd0,
+    ANS_TIMEOUT = 3'd1,
+    ANS_ABORTED = 3'd2,
+    ANS_RELEASE = 3'd3,
+    ANS_WAKE    = 3'd4
   } answer_e;
 
-  typedef enum logic [1:0] {
-    READ_NONE    = 2'd0,
-    READ_WAKE    = 2'd1,
-    READ_ANSWER  = 2'd2,
-    READ_RECHECK = 2'd3
-  } read_e;
+  // a waiter's word: row of its line, 32-bit lane in the row, and W size
+  typedef struct packed {
+    logic [1:0] wordpair;
+    logic [1:0] lane;
+    logic       word_size;
+  } word_pos_t;
 
   typedef struct packed {
-    logic             valid;
-    logic             barrier;
-    logic             timed;
-    logic [KEY_W-1:0] key;
-    logic             pending;
-    logic             inflight;
-    logic             expired;
-    logic             lost;
-    logic             answer;
-    answer_e          code;
+    logic                valid;
+    logic                barrier;
+    logic                timed;
+    logic [KEY_W-1:0]    key;
+    word_pos_t           pos;
+    logic                answer;
+    answer_e             code;
+    logic [BUFFER_W-1:0] buffer;
   } entry_t;
 
   typedef struct packed {
     logic [RID_W-1:0]     rid;
     logic [TAG_W-1:0]     tag;
     logic [63:0]          cmp;
-    logic [5:0]           offset;
-    fau_size_e            size;
     logic [BAR_GEN_W-1:0] gen;
   } payload_t;
 
   localparam int unsigned PAYLOAD_PAD_W = PAYLOAD_RAM_W - $bits(payload_t);
 
-  entry_t                            table_q              [NUM_WAITERS];
-  entry_t                            table_d              [NUM_WAITERS];
+  entry_t                            table_q             [ NUM_WAITERS];
+  entry_t                            table_d             [ NUM_WAITERS];
   logic          [  NUM_WAITERS-1:0] entry_valid;
   logic          [  NUM_WAITERS-1:0] entry_answer;
-  logic          [  NUM_WAITERS-1:0] entry_inflight;
-  logic          [  NUM_WAITERS-1:0] recheck_req;
-  logic          [  NUM_WAITERS-1:0] loc_match;
+  logic          [  NUM_WAITERS-1:0] entry_wake;
+  logic          [  NUM_WAITERS-1:0] wake_hit;
   logic          [  NUM_WAITERS-1:0] loss_match;
   logic          [  NUM_WAITERS-1:0] abort_hit;
   logic          [  NUM_WAITERS-1:0] release_hit;
@@ -95,18 +88,18 @@ module fau_sync
   logic          [        BAR_W-1:0] bar_reset_id_q;
   logic          [       USED_W-1:0] used_count_q;
 
-  // event queue
+  // event queue, a recheck's waiter and result are not used since the unit sends no recheck
   logic                              evq_head_valid;
   logic                              evq_head_lost;
+  /* verilator lint_off UNUSEDSIGNAL */
   fau_sync_evt_t                     evq_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                              evq_pop;
   logic                              evq_park_hit;
 
-  // free entry, recheck and answer candidates
+  // free entry and answer candidates
   logic                              free_valid_q;
   logic          [     WAITER_W-1:0] free_idx_q;
-  logic                              recheck_cand_valid_q;
-  logic          [     WAITER_W-1:0] recheck_cand_idx_q;
   logic                              answer_cand_valid_q;
   logic          [     WAITER_W-1:0] answer_cand_idx_q;
 
@@ -138,26 +131,30 @@ module fau_sync
   logic          [        BAR_W-1:0] bar_t_id_q;
   logic                              bar_t_abort;
 
+  // wake buffers, each the row of a write that woke waiters still to be answered
+  logic          [        ROW_W-1:0] buffer_row_q        [WAKE_BUFFERS];
+  logic          [ WAKE_BUFFERS-1:0] buffer_busy;
+  logic                              buffer_free_valid;
+  logic          [     BUFFER_W-1:0] buffer_free_idx;
+
   // per-cycle slot decisions
   logic                              lane_free;
   logic                              ev_park;
   logic                              ev_park_lost;
   logic                              ev_write;
-  logic                              ev_recheck;
-  logic                              ev_wake;
   logic                              ev_retry;
+  logic                              ev_hold;
   logic                              ev_go;
-  logic                              ev_ram;
-  logic                              ev_lane;
+  logic                              park_go;
+  logic                              retry_go;
+  logic                              wake_any;
+  logic                              wake_go;
   logic                              bar_ram;
   logic                              bar_lane;
   logic                              answer_req;
   logic          [     WAITER_W-1:0] answer_idx;
   logic                              answer_ok;
   logic                              answer_go;
-  logic                              recheck_ok;
-  logic                              recheck_credit;
-  logic                              recheck_go;
   logic                              alloc_go;
   logic                              free_go;
   logic          [     WAITER_W-1:0] free_entry;
@@ -171,13 +168,11 @@ module fau_sync
   // pad bits above the payload are written as zero and never read
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [PAYLOAD_RAM_W-1:0] ram_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // the compare value is read only by the checker
   payload_t                          ram_rpayload;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // read stage
-  read_e                             read_kind_q;
-  logic          [     WAITER_W-1:0] read_idx_q;
-  logic          [        KEY_W-1:0] read_key_q;
   answer_e                           read_code_q;
   logic          [             63:0] read_value_q;
   logic                              imm_valid_q;
@@ -185,23 +180,34 @@ module fau_sync
   fau_rsp_t                          imm_rsp_d;
   logic                              lane_q;
   fau_rsp_t                          rsp_push;
-  logic          [             63:0] wake_value;
-  fau_issue_t                        recheck_push;
-  logic                              recheck_push_valid;
 
-  // output queues
+  // output queue
   logic          [    RSP_CNT_W-1:0] rsp_count;
-  logic          [RECHECK_CNT_W-1:0] recheck_count;
 
   // read only by the checker, the credits guarantee room
   /* verilator lint_off UNUSEDSIGNAL */
   logic                              rsp_push_ready;
-  logic                              recheck_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // unwatch check
   logic                              unwatch_check_q;
   logic          [        KEY_W-1:0] unwatch_loc_q;
+
+  // the word of a waiter in a row, zero-extended as a response carries it
+  function automatic logic [63:0] word_of(logic [ROW_W-1:0] row, logic [1:0] lane, logic word_size);
+    logic [63:0] half;
+    half = lane[1] ? row[127:64] : row[63:0];
+    if (word_size) return {32'd0, lane[0] ? half[63:32] : half[31:0]};
+    return half;
+  endfunction
+
+  // a write changed a waiter's word when it changed a lane of it
+  function automatic logic word_changed(word_pos_t pos, logic [1:0] wordpair,
+                                        logic [ROW_LANES-1:0] changed);
+    logic [ROW_LANES-1:0] lanes;
+    lanes = pos.word_size ? (ROW_LANES'(1) << pos.lane) : (ROW_LANES'(3) << {pos.lane[1], 1'b0});
+    return (pos.wordpair == wordpair) && ((lanes & changed) != '0);
+  endfunction
 
   // out of reset, losses and barrier resets
   always_ff @(posedge clk or negedge rst_n) begin
@@ -317,7 +323,7 @@ module fau_sync
   fau_sync_sweep u_sweep (
       .clk           (clk),
       .rst_n         (rst_n),
-      .park_valid    (ev_go && ev_park && free_valid_q),
+      .park_valid    (park_go),
       .park_waiter   (free_idx_q),
       .park_timeout  (evq_head.timeout),
       .park_allowed  (park_allowed),
@@ -331,11 +337,10 @@ module fau_sync
     for (int i = 0; i < NUM_WAITERS; i++) begin
       entry_valid[i] = table_q[i].valid;
       entry_answer[i] = table_q[i].answer;
-      entry_inflight[i] = table_q[i].inflight;
-      recheck_req[i]    = table_q[i].valid && !table_q[i].barrier && table_q[i].pending &&
-                          !entry_inflight[i] && !table_q[i].answer;
-      loc_match[i]      = table_q[i].valid && !table_q[i].barrier && !table_q[i].answer &&
-                          (table_q[i].key == evq_head.loc);
+      entry_wake[i] = table_q[i].valid && table_q[i].answer && (table_q[i].code == ANS_WAKE);
+      wake_hit[i]       = table_q[i].valid && !table_q[i].barrier && !table_q[i].answer &&
+                          (table_q[i].key == evq_head.loc) &&
+                          word_changed(table_q[i].pos, evq_head.offset[5:4], evq_head.changed);
       loss_match[i]     = loss_valid_q && table_q[i].valid && !table_q[i].barrier &&
                           !table_q[i].answer && (table_q[i].key == loss_loc_q);
       release_hit[i]    = bar_t_valid_q && bar_t_last_q && table_q[i].valid &&
@@ -364,18 +369,6 @@ module fau_sync
   fau_sync_pick #(
       .N     (NUM_WAITERS),
       .STICKY(1'b0)
-  ) u_recheck_pick (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req         (recheck_req),
-      .used        (recheck_go),
-      .pick_valid_q(recheck_cand_valid_q),
-      .pick_idx_q  (recheck_cand_idx_q)
-  );
-
-  fau_sync_pick #(
-      .N     (NUM_WAITERS),
-      .STICKY(1'b0)
   ) u_answer_pick (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -385,7 +378,23 @@ module fau_sync
       .pick_idx_q  (answer_cand_idx_q)
   );
 
-  // slot arbitration: barrier stage, answers, events, rechecks
+  // wake buffers in use, and the lowest free one
+  always_comb begin
+    buffer_busy = '0;
+    for (int i = 0; i < NUM_WAITERS; i++) begin
+      if (entry_wake[i]) buffer_busy[table_q[i].buffer] = 1'b1;
+    end
+    buffer_free_valid = 1'b0;
+    buffer_free_idx   = '0;
+    for (int buffer = WAKE_BUFFERS - 1; buffer >= 0; buffer--) begin
+      if (!buffer_busy[buffer]) begin
+        buffer_free_valid = 1'b1;
+        buffer_free_idx   = BUFFER_W'(buffer);
+      end
+    end
+  end
+
+  // slot arbitration: barrier stage, answers, events
   // lanes for arrivals in the two barrier stages are held back from the others
   assign lane_free = (RSP_CNT_W'(rsp_count) + RSP_CNT_W'(lane_q) + RSP_CNT_W'(bar_a_valid_q) +
                       RSP_CNT_W'(bar_t_valid_q)) < RSP_CNT_W'(RSP_DEPTH);
@@ -398,30 +407,26 @@ module fau_sync
 
     ev_park = evq_head_valid && (evq_head.kind == EV_PARK);
     ev_write = evq_head_valid && (evq_head.kind == EV_WRITE);
-    ev_recheck = evq_head_valid && (evq_head.kind == EV_RECHECK);
     ev_park_lost = evq_head_lost || (loss_valid_q && (evq_head.loc == loss_loc_q));
-    ev_wake = ev_recheck && evq_head.differs && !table_q[evq_head.waiter].lost;
     ev_retry = ev_park && !free_valid_q;
 
     // a park also waits while an arrival is being decided, which counts on no other allocation
-    ev_go      = evq_head_valid &&
-                 !((ev_wake || ev_retry) && (answer_go || !lane_free || bar_t_valid_q)) &&
-                 !(ev_park && free_valid_q &&
-                   (answer_go || !park_allowed || bar_t_valid_q || bar_a_valid_q));
-    ev_ram = ev_go && (ev_wake || (ev_park && free_valid_q));
-    ev_lane = ev_go && (ev_wake || ev_retry);
+    park_go = ev_park && free_valid_q && !answer_go && park_allowed && !bar_t_valid_q &&
+              !bar_a_valid_q;
+    retry_go = ev_retry && !answer_go && lane_free && !bar_t_valid_q;
+
+    // a write that changed a parked waiter's word answers it from a wake buffer
+    wake_any = ev_write && (wake_hit != '0);
+    wake_go = wake_any && buffer_free_valid;
+    ev_hold = wake_any && !buffer_free_valid;
+
+    // parks allocate without the wake terms, which keeps them off the ram address
+    ev_go = park_go || retry_go || (evq_head_valid && !ev_park && !ev_hold);
     evq_pop = ev_go;
 
-    recheck_credit = (RECHECK_CNT_W'(recheck_count) +
-                      RECHECK_CNT_W'(read_kind_q == READ_RECHECK)) <
-                     RECHECK_CNT_W'(RECHECK_DEPTH);
-    recheck_ok = recheck_req[recheck_cand_idx_q];
-    recheck_go     = recheck_cand_valid_q && recheck_ok && recheck_credit &&
-                     !ev_ram && !bar_ram && !answer_go;
-
-    alloc_go = (ev_go && ev_park && free_valid_q) || bar_ram;
-    free_go = (ev_go && ev_wake) || answer_go;
-    free_entry = answer_go ? answer_idx : evq_head.waiter;
+    alloc_go = park_go || bar_ram;
+    free_go = answer_go;
+    free_entry = answer_idx;
   end
 
   assign sweep_hit = sweep_valid_q && sweep_expired && table_q[sweep_waiter_q].valid &&
@@ -434,58 +439,37 @@ module fau_sync
 
       // allocate
       if (alloc_go && (free_idx_q == WAITER_W'(i))) begin
-        table_d[i]         = '0;
-        table_d[i].valid   = 1'b1;
-        table_d[i].barrier = bar_ram;
-        table_d[i].timed   = !bar_ram && (evq_head.timeout != '0);
-        table_d[i].key     = bar_ram ? KEY_W'(bar_t_id_q) : evq_head.loc;
+        table_d[i]               = '0;
+        table_d[i].valid         = 1'b1;
+        table_d[i].barrier       = bar_ram;
+        table_d[i].timed         = !bar_ram && (evq_head.timeout != '0);
+        table_d[i].key           = bar_ram ? KEY_W'(bar_t_id_q) : evq_head.loc;
+        table_d[i].pos.wordpair  = evq_head.offset[5:4];
+        table_d[i].pos.lane      = evq_head.offset[3:2];
+        table_d[i].pos.word_size = (evq_head.size == SZ_W);
         if (bar_ram ? bar_t_abort : ev_park_lost) begin
           table_d[i].answer = 1'b1;
           table_d[i].code   = bar_ram ? ANS_ABORTED : ANS_RECHECK;
         end
       end
 
-      // recheck issue
-      if (recheck_go && (recheck_cand_idx_q == WAITER_W'(i))) begin
-        table_d[i].inflight = 1'b1;
-        table_d[i].pending  = 1'b0;
-      end
-
-      // events
-      if (ev_go && ev_write && loc_match[i]) table_d[i].pending = 1'b1;
-      if (ev_go && ev_recheck && (evq_head.waiter == WAITER_W'(i)) && table_q[i].inflight) begin
-        table_d[i].inflight = 1'b0;
-        if (table_q[i].lost) begin
-          table_d[i].answer  = 1'b1;
-          table_d[i].code    = ANS_RECHECK;
-          table_d[i].pending = 1'b0;
-        end else if (!evq_head.differs && table_q[i].expired) begin
-          table_d[i].answer  = 1'b1;
-          table_d[i].code    = ANS_TIMEOUT;
-          table_d[i].pending = 1'b0;
-        end
+      // wake by a write
+      if (wake_go && wake_hit[i]) begin
+        table_d[i].answer = 1'b1;
+        table_d[i].code   = ANS_WAKE;
+        table_d[i].buffer = buffer_free_idx;
       end
 
       // loss of the line
       if (loss_match[i] && !table_d[i].answer) begin
-        if (table_d[i].inflight) begin
-          table_d[i].lost = 1'b1;
-        end else begin
-          table_d[i].answer  = 1'b1;
-          table_d[i].code    = ANS_RECHECK;
-          table_d[i].pending = 1'b0;
-        end
+        table_d[i].answer = 1'b1;
+        table_d[i].code   = ANS_RECHECK;
       end
 
-      // time-out; an entry with a recheck in flight only records it
+      // time-out
       if (sweep_hit && (sweep_waiter_q == WAITER_W'(i)) && !table_d[i].answer) begin
-        if (table_d[i].inflight) begin
-          table_d[i].expired = 1'b1;
-        end else begin
-          table_d[i].answer  = 1'b1;
-          table_d[i].code    = ANS_TIMEOUT;
-          table_d[i].pending = 1'b0;
-        end
+        table_d[i].answer = 1'b1;
+        table_d[i].code   = ANS_TIMEOUT;
       end
 
       // barrier reset and release
@@ -526,6 +510,13 @@ module fau_sync
     end
   end
 
+  // wake buffer rows
+  always_ff @(posedge clk) begin
+    for (int buffer = 0; buffer < WAKE_BUFFERS; buffer++) begin
+      if (wake_go && (buffer_free_idx == BUFFER_W'(buffer))) buffer_row_q[buffer] <= evq_head.value;
+    end
+  end
+
   // payload ram
   always_comb begin
     ram_wpayload = '0;
@@ -534,19 +525,15 @@ module fau_sync
       ram_wpayload.tag = bar_t_tag_q;
       ram_wpayload.gen = bar_t_gen_q;
     end else begin
-      ram_wpayload.rid    = evq_head.rid;
-      ram_wpayload.tag    = evq_head.tag;
-      ram_wpayload.cmp    = evq_head.value;
-      ram_wpayload.offset = evq_head.offset;
-      ram_wpayload.size   = evq_head.size;
+      ram_wpayload.rid = evq_head.rid;
+      ram_wpayload.tag = evq_head.tag;
+      ram_wpayload.cmp = evq_head.value[63:0];
     end
     ram_wdata = {PAYLOAD_PAD_W'(0), ram_wpayload};
 
     ram_we = alloc_go;
-    ram_ce = alloc_go || free_go || recheck_go;
-    if (alloc_go) ram_addr = free_idx_q;
-    else if (free_go) ram_addr = free_entry;
-    else ram_addr = recheck_cand_idx_q;
+    ram_ce = alloc_go || free_go;
+    ram_addr = alloc_go ? free_idx_q : free_entry;
   end
 
   fau_ram_1p #(
@@ -566,11 +553,11 @@ module fau_sync
   // immediate responses
   always_comb begin
     imm_rsp_d        = '0;
-    imm_rsp_d.rid    = ev_lane ? evq_head.rid : bar_t_rid_q;
-    imm_rsp_d.tag    = ev_lane ? evq_head.tag : bar_t_tag_q;
+    imm_rsp_d.rid    = retry_go ? evq_head.rid : bar_t_rid_q;
+    imm_rsp_d.tag    = retry_go ? evq_head.tag : bar_t_tag_q;
     imm_rsp_d.status = ST_RETRY;
-    if (!ev_lane && bar_t_err_q) imm_rsp_d.status = ST_ERR_BARRIER;
-    if (!ev_lane && bar_t_last_q) begin
+    if (!retry_go && bar_t_err_q) imm_rsp_d.status = ST_ERR_BARRIER;
+    if (!retry_go && bar_t_last_q) begin
       imm_rsp_d.status = ST_OK;
       imm_rsp_d.data   = OPND_W'(bar_t_gen_q);
     end
@@ -578,41 +565,32 @@ module fau_sync
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_kind_q <= READ_NONE;
       imm_valid_q <= 1'b0;
       lane_q      <= 1'b0;
     end else begin
-      if (ev_go && ev_wake) read_kind_q <= READ_WAKE;
-      else if (answer_go) read_kind_q <= READ_ANSWER;
-      else if (recheck_go) read_kind_q <= READ_RECHECK;
-      else read_kind_q <= READ_NONE;
-      imm_valid_q <= (ev_lane && ev_retry) || bar_lane;
-      lane_q      <= ev_lane || bar_lane || answer_go;
+      imm_valid_q <= retry_go || bar_lane;
+      lane_q      <= retry_go || bar_lane || answer_go;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (free_go || recheck_go) begin
-      read_idx_q   <= ram_addr;
-      read_key_q   <= table_q[ram_addr].key;
-      read_code_q  <= table_q[ram_addr].code;
-      read_value_q <= evq_head.value;
+    if (answer_go) begin
+      read_code_q <= table_q[answer_idx].code;
+      read_value_q <= word_of(
+          buffer_row_q[table_q[answer_idx].buffer],
+          table_q[answer_idx].pos.lane,
+          table_q[answer_idx].pos.word_size
+      );
     end
-    if (ev_lane || bar_lane) imm_rsp_q <= imm_rsp_d;
+    if (retry_go || bar_lane) imm_rsp_q <= imm_rsp_d;
   end
 
   always_comb begin
-    wake_value = read_value_q;
-    if (ram_rpayload.size == SZ_W) wake_value[63:32] = '0;
-
     rsp_push     = '0;
     rsp_push.rid = ram_rpayload.rid;
     rsp_push.tag = ram_rpayload.tag;
     if (imm_valid_q) begin
       rsp_push = imm_rsp_q;
-    end else if (read_kind_q == READ_WAKE) begin
-      rsp_push.status = ST_OK;
-      rsp_push.data   = OPND_W'(wake_value);
     end else begin
       unique case (read_code_q)
         ANS_RECHECK: rsp_push.status = ST_RECHECK;
@@ -622,7 +600,11 @@ module fau_sync
           rsp_push.status = ST_OK;
           rsp_push.data   = OPND_W'(ram_rpayload.gen);
         end
-        // unreachable, the two-bit answer code has an arm for every value
+        ANS_WAKE: begin
+          rsp_push.status = ST_OK;
+          rsp_push.data   = OPND_W'(read_value_q);
+        end
+        // unreachable, no entry is given another code
         /* verilator coverage_off */
         default: rsp_push.status = ST_OK;
         /* verilator coverage_on */
@@ -645,43 +627,14 @@ module fau_sync
       .count     (rsp_count)
   );
 
-  // recheck issue
-  always_comb begin
-    recheck_push          = '0;
-    recheck_push.recheck  = 1'b1;
-    recheck_push.loc      = fau_loc_t'(read_key_q);
-    recheck_push.wordpair = ram_rpayload.offset[5:4];
-    recheck_push.waiter   = read_idx_q;
-    recheck_push.size     = ram_rpayload.size;
-    recheck_push.offset   = ram_rpayload.offset;
-    recheck_push.cmp      = ram_rpayload.cmp;
-  end
-
-  assign recheck_push_valid = (read_kind_q == READ_RECHECK);
-
-  fau_fifo #(
-      .DEPTH(RECHECK_DEPTH),
-      .WIDTH($bits(fau_issue_t))
-  ) u_recheck_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(recheck_push_valid),
-      .push_ready(recheck_push_ready),
-      .push_data (recheck_push),
-      .pop_valid (sync_sched_recheck_valid),
-      .pop_ready (sched_sync_recheck_ready),
-      .pop_data  (sync_sched_recheck),
-      .count     (recheck_count)
-  );
-
   // unwatch once no waiter or queued park is left on the line, also after a park got RETRY
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unwatch_check_q <= 1'b0;
       unwatch_loc_q   <= '0;
     end else begin
-      unwatch_check_q <= (free_go && !table_q[free_entry].barrier) || (ev_go && ev_retry);
-      if (ev_go && ev_retry) unwatch_loc_q <= KEY_W'(evq_head.loc);
+      unwatch_check_q <= (free_go && !table_q[free_entry].barrier) || retry_go;
+      if (retry_go) unwatch_loc_q <= KEY_W'(evq_head.loc);
       else if (free_go) unwatch_loc_q <= table_q[free_entry].key;
     end
   end

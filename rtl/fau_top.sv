@@ -105,7 +105,6 @@ module fau_top
   logic                                 sched_agent_snoop_ready;
   logic                                 sched_agent_snoop_res_valid;
   fau_snp_res_e                         sched_agent_snoop_res;
-  logic                                 sched_sync_recheck_ready;
   logic            [   NUM_REGIONS-1:0] sched_regs_region_busy;
 
   // store
@@ -168,8 +167,6 @@ module fau_top
   logic                                 egress_sync_rsp_ready;
 
   // synchronization unit
-  logic                                 sync_sched_recheck_valid;
-  fau_issue_t                           sync_sched_recheck;
   logic                                 sync_sched_throttle;
   logic                                 sync_egress_rsp_valid;
   fau_rsp_t                             sync_egress_rsp;
@@ -277,9 +274,12 @@ module fau_top
       .sched_agent_snoop_ready       (sched_agent_snoop_ready),
       .sched_agent_snoop_res_valid   (sched_agent_snoop_res_valid),
       .sched_agent_snoop_res         (sched_agent_snoop_res),
-      .sync_sched_recheck_valid      (sync_sched_recheck_valid),
-      .sync_sched_recheck            (sync_sched_recheck),
-      .sched_sync_recheck_ready      (sched_sync_recheck_ready),
+      // the synchronization unit wakes waiters from the writes and sends no recheck
+      .sync_sched_recheck_valid      (1'b0),
+      .sync_sched_recheck            ('0),
+      // verilator lint_off PINCONNECTEMPTY
+      .sched_sync_recheck_ready      (),
+      // verilator lint_on PINCONNECTEMPTY
       .sync_sched_throttle           (sync_sched_throttle),
       .sched_regs_region_busy        (sched_regs_region_busy)
   );
@@ -423,9 +423,6 @@ module fau_top
       .sync_store_loss_ready    (sync_store_loss_ready),
       .regs_sync_bar_reset_valid(regs_sync_bar_reset_valid),
       .regs_sync_bar_reset_id   (regs_sync_bar_reset_id),
-      .sync_sched_recheck_valid (sync_sched_recheck_valid),
-      .sync_sched_recheck       (sync_sched_recheck),
-      .sched_sync_recheck_ready (sched_sync_recheck_ready),
       .sync_sched_throttle      (sync_sched_throttle),
       .sync_egress_rsp_valid    (sync_egress_rsp_valid),
       .sync_egress_rsp          (sync_egress_rsp),

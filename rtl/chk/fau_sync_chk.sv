@@ -3,47 +3,51 @@ module fau_sync_chk
 #(
     parameter int unsigned EVQ_DEPTH = 16,
     parameter int unsigned ANSWER_BOUND = 1024,
-    localparam int unsigned EVQ_CNT_W = $clog2(EVQ_DEPTH + 1)
+    parameter int unsigned WAKE_BUFFERS = 4,
+    localparam int unsigned EVQ_CNT_W = $clog2(EVQ_DEPTH + 1),
+    localparam int unsigned BUFFER_W = $clog2(WAKE_BUFFERS)
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           alu_sync_evt_valid,
-    input logic                           store_sync_loss_valid,
-    input fau_loc_t                       store_sync_loss,
-    input logic                           sync_store_loss_ready,
-    input logic                           ingress_sync_bar_valid,
-    input fau_bar_req_t                   ingress_sync_bar,
-    input logic                           sync_ingress_bar_ready,
-    input logic                           bar_ram,
-    input logic                           free_valid_q,
-    input logic         [  EVQ_CNT_W-1:0] evq_count_q,
-    input logic                           sync_egress_rsp_valid,
-    input logic                           egress_sync_rsp_ready,
-    input fau_rsp_t                       sync_egress_rsp,
-    input logic                           sync_sched_recheck_valid,
-    input logic                           sched_sync_recheck_ready,
-    input fau_issue_t                     sync_sched_recheck,
-    input logic                           lane_q,
-    input logic                           rsp_push_ready,
-    input logic                           recheck_push_valid,
-    input logic                           recheck_push_ready,
-    input logic         [NUM_WAITERS-1:0] entry_valid,
-    input logic         [NUM_WAITERS-1:0] entry_answer,
-    input logic         [NUM_WAITERS-1:0] entry_inflight,
-    input logic                           alloc_go,
-    input logic         [   WAITER_W-1:0] free_idx_q,
-    input logic                           free_go,
-    input logic         [   WAITER_W-1:0] free_entry,
-    input logic                           answer_go,
-    input logic                           ev_go,
-    input logic                           ev_recheck,
-    input logic         [   WAITER_W-1:0] ev_waiter,
-    input logic                           recheck_go,
-    input logic         [   WAITER_W-1:0] recheck_cand_idx_q
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             alu_sync_evt_valid,
+    input fau_sync_evt_t                    alu_sync_evt,
+    input logic                             store_sync_loss_valid,
+    input fau_loc_t                         store_sync_loss,
+    input logic                             sync_store_loss_ready,
+    input logic                             ingress_sync_bar_valid,
+    input fau_bar_req_t                     ingress_sync_bar,
+    input logic                             sync_ingress_bar_ready,
+    input logic                             bar_ram,
+    input logic                             free_valid_q,
+    input logic          [   EVQ_CNT_W-1:0] evq_count_q,
+    input logic                             sync_egress_rsp_valid,
+    input logic                             egress_sync_rsp_ready,
+    input fau_rsp_t                         sync_egress_rsp,
+    input logic                             lane_q,
+    input logic                             rsp_push_ready,
+    input logic                             rsp_push_wake,
+    input fau_rsp_t                         rsp_push,
+    input logic          [            63:0] rsp_push_cmp,
+    input logic          [ NUM_WAITERS-1:0] entry_valid,
+    input logic          [ NUM_WAITERS-1:0] entry_answer,
+    input logic          [ NUM_WAITERS-1:0] entry_wake,
+    input logic                             alloc_go,
+    input logic          [    WAITER_W-1:0] free_idx_q,
+    input logic                             free_go,
+    input logic          [    WAITER_W-1:0] free_entry,
+    input logic          [    BUFFER_W-1:0] free_buffer,
+    input logic                             answer_go,
+    input logic                             wake_go,
+    input logic          [ NUM_WAITERS-1:0] wake_hit,
+    input logic          [    BUFFER_W-1:0] wake_buffer,
+    input logic                             ev_hold,
+    input logic          [WAKE_BUFFERS-1:0] buffer_busy
 );
 
   logic        [NUM_WAITERS-1:0] live_q;
   int unsigned                   answer_wait_q;
+  int unsigned                   buffer_refs_q [WAKE_BUFFERS];
+  int unsigned                   wake_count;
 
   // shadow occupancy, kept apart from the table
   always_ff @(posedge clk or negedge rst_n) begin
@@ -60,6 +64,24 @@ module fau_sync_chk
     if (!rst_n) answer_wait_q <= 0;
     else if (answer_go || (entry_answer == '0)) answer_wait_q <= 0;
     else if (egress_sync_rsp_ready) answer_wait_q <= answer_wait_q + 1;
+  end
+
+  // shadow count of the woken waiters that each wake buffer still answers
+  always_comb begin
+    wake_count = 0;
+    for (int i = 0; i < NUM_WAITERS; i++) wake_count += 32'(wake_hit[i]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < WAKE_BUFFERS; b++) buffer_refs_q[b] <= 0;
+    end else begin
+      for (int b = 0; b < WAKE_BUFFERS; b++) begin
+        buffer_refs_q[b] <= buffer_refs_q[b]
+            + ((wake_go && wake_buffer == BUFFER_W'(b)) ? wake_count : 0)
+            - ((free_go && entry_wake[free_entry] && free_buffer == BUFFER_W'(b)) ? 1 : 0);
+      end
+    end
   end
 
   // event queue
@@ -106,28 +128,32 @@ module fau_sync_chk
       free_entry
   )]);
 
-  // recheck in flight
-  a_recheck_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    recheck_go |-> entry_valid[recheck_cand_idx_q] && !entry_inflight[recheck_cand_idx_q]);
+  a_answer_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (entry_answer & ~entry_valid) == '0);
 
-  a_result_in_flight :
+  // wakes by writes, the unit issues no recheck
+  a_no_recheck_result :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ev_go && ev_recheck |-> entry_valid[ev_waiter] && entry_inflight[ev_waiter]);
+    alu_sync_evt_valid |-> alu_sync_evt.kind != EV_RECHECK);
 
-  a_answer_not_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) (entry_answer & entry_inflight) == '0);
+  a_wake_buffer_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wake_go |-> buffer_refs_q[wake_buffer] == 0);
 
-  a_flags_need_valid :
+  for (genvar b = 0; b < WAKE_BUFFERS; b++) begin : g_buffer
+    a_buffer_busy_shadow :
+    assert property (@(posedge clk) disable iff (!rst_n) buffer_busy[b] == (buffer_refs_q[b] != 0));
+  end
+
+  a_hold_needs_wake :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_hold |-> wake_hit != '0);
+
+  a_wake_differs :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((entry_answer | entry_inflight) & ~entry_valid) == '0);
+    lane_q && rsp_push_wake |-> rsp_push.status == ST_OK && rsp_push.data[63:0] != rsp_push_cmp);
 
   // output queues and handshakes
   a_rsp_room :
   assert property (@(posedge clk) disable iff (!rst_n) lane_q |-> rsp_push_ready);
-
-  a_recheck_room :
-  assert property (@(posedge clk) disable iff (!rst_n) recheck_push_valid |-> recheck_push_ready);
 
   a_rsp_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,53 +162,42 @@ module fau_sync_chk
       sync_egress_rsp
   ));
 
-  a_recheck_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sync_sched_recheck_valid && !sched_sync_recheck_ready |=>
-      sync_sched_recheck_valid && $stable(
-      sync_sched_recheck
-  ));
-
-  a_recheck_marked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sync_sched_recheck_valid |-> sync_sched_recheck.recheck);
-
 endmodule
 
 bind fau_sync fau_sync_chk u_fau_sync_chk (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .alu_sync_evt_valid      (alu_sync_evt_valid),
-    .store_sync_loss_valid   (store_sync_loss_valid),
-    .store_sync_loss         (store_sync_loss),
-    .sync_store_loss_ready   (sync_store_loss_ready),
-    .ingress_sync_bar_valid  (ingress_sync_bar_valid),
-    .ingress_sync_bar        (ingress_sync_bar),
-    .sync_ingress_bar_ready  (sync_ingress_bar_ready),
-    .bar_ram                 (bar_ram),
-    .free_valid_q            (free_valid_q),
-    .evq_count_q             (u_evq.count_q),
-    .sync_egress_rsp_valid   (sync_egress_rsp_valid),
-    .egress_sync_rsp_ready   (egress_sync_rsp_ready),
-    .sync_egress_rsp         (sync_egress_rsp),
-    .sync_sched_recheck_valid(sync_sched_recheck_valid),
-    .sched_sync_recheck_ready(sched_sync_recheck_ready),
-    .sync_sched_recheck      (sync_sched_recheck),
-    .lane_q                  (lane_q),
-    .rsp_push_ready          (rsp_push_ready),
-    .recheck_push_valid      (recheck_push_valid),
-    .recheck_push_ready      (recheck_push_ready),
-    .entry_valid             (entry_valid),
-    .entry_answer            (entry_answer),
-    .entry_inflight          (entry_inflight),
-    .alloc_go                (alloc_go),
-    .free_idx_q              (free_idx_q),
-    .free_go                 (free_go),
-    .free_entry              (free_entry),
-    .answer_go               (answer_go),
-    .ev_go                   (ev_go),
-    .ev_recheck              (ev_recheck),
-    .ev_waiter               (evq_head.waiter),
-    .recheck_go              (recheck_go),
-    .recheck_cand_idx_q      (recheck_cand_idx_q)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .alu_sync_evt_valid    (alu_sync_evt_valid),
+    .alu_sync_evt          (alu_sync_evt),
+    .store_sync_loss_valid (store_sync_loss_valid),
+    .store_sync_loss       (store_sync_loss),
+    .sync_store_loss_ready (sync_store_loss_ready),
+    .ingress_sync_bar_valid(ingress_sync_bar_valid),
+    .ingress_sync_bar      (ingress_sync_bar),
+    .sync_ingress_bar_ready(sync_ingress_bar_ready),
+    .bar_ram               (bar_ram),
+    .free_valid_q          (free_valid_q),
+    .evq_count_q           (u_evq.count_q),
+    .sync_egress_rsp_valid (sync_egress_rsp_valid),
+    .egress_sync_rsp_ready (egress_sync_rsp_ready),
+    .sync_egress_rsp       (sync_egress_rsp),
+    .lane_q                (lane_q),
+    .rsp_push_ready        (rsp_push_ready),
+    .rsp_push_wake         (!imm_valid_q && (read_code_q == ANS_WAKE)),
+    .rsp_push              (rsp_push),
+    .rsp_push_cmp          (ram_rpayload.cmp),
+    .entry_valid           (entry_valid),
+    .entry_answer          (entry_answer),
+    .entry_wake            (entry_wake),
+    .alloc_go              (alloc_go),
+    .free_idx_q            (free_idx_q),
+    .free_go               (free_go),
+    .free_entry            (free_entry),
+    .free_buffer           (table_q[free_entry].buffer),
+    .answer_go             (answer_go),
+    .wake_go               (wake_go),
+    .wake_hit              (wake_hit),
+    .wake_buffer           (buffer_free_idx),
+    .ev_hold               (ev_hold),
+    .buffer_busy           (buffer_busy)
 );

@@ -3,7 +3,6 @@ module tb_fau_sync;
 
   localparam int unsigned NUM_LOCS = 6;
   localparam int unsigned NUM_WORDS = 8;
-  localparam int unsigned ALU_LATENCY = 4;
   localparam int unsigned THROTTLE_LAG = 5;
   localparam int unsigned WAKE_LIMIT = 4000;
   localparam int unsigned LOSS_LIMIT = 1500;
@@ -29,9 +28,6 @@ module tb_fau_sync;
   logic                      sync_store_loss_ready;
   logic                      regs_sync_bar_reset_valid;
   logic          [BAR_W-1:0] regs_sync_bar_reset_id;
-  logic                      sync_sched_recheck_valid;
-  fau_issue_t                sync_sched_recheck;
-  logic                      sched_sync_recheck_ready;
   logic                      sync_sched_throttle;
   logic                      sync_egress_rsp_valid;
   fau_rsp_t                  sync_egress_rsp;
@@ -54,9 +50,6 @@ module tb_fau_sync;
       .sync_store_loss_ready    (sync_store_loss_ready),
       .regs_sync_bar_reset_valid(regs_sync_bar_reset_valid),
       .regs_sync_bar_reset_id   (regs_sync_bar_reset_id),
-      .sync_sched_recheck_valid (sync_sched_recheck_valid),
-      .sync_sched_recheck       (sync_sched_recheck),
-      .sched_sync_recheck_ready (sched_sync_recheck_ready),
       .sync_sched_throttle      (sync_sched_throttle),
       .sync_egress_rsp_valid    (sync_egress_rsp_valid),
       .sync_egress_rsp          (sync_egress_rsp),
@@ -99,55 +92,66 @@ module tb_fau_sync;
   } bar_model_t;
 
   typedef struct {
-    longint     exit_time;
-    fau_issue_t issue;
-  } alu_op_t;
+    fau_op_e   op;
+    fau_size_e size;
+  } write_kind_t;
 
-  waiter_c             waiters             [int];
-  bar_expect_t         bar_expect          [int];
-  int                  bar_pending         [int];
-  bit                  err_logged          [int];
-  bar_model_t          bars                [NUM_BARRIERS];
-  fau_loc_t            locs                [    NUM_LOCS];
-  logic         [63:0] mem                 [    NUM_LOCS] [NUM_WORDS];
-  alu_op_t             alu_pipe            [           $];
-  bit                  throttle_hist       [           $];
+  typedef struct {
+    int           loc;
+    fau_op_e      op;
+    fau_size_e    size;
+    logic [5:0]   offset;
+    logic [127:0] a;
+    logic [127:0] b;
+  } write_op_t;
 
-  longint              now = 0;
-  bit                  bar_accepted = 1'b0;
-  longint              last_full_time = -1;
-  int                  next_id = 1;
-  int                  outstanding = 0;
-  int                  passed = 0;
-  int                  failed = 0;
+  waiter_c              waiters             [int];
+  bar_expect_t          bar_expect          [int];
+  int                   bar_pending         [int];
+  bit                   err_logged          [int];
+  bar_model_t           bars                [NUM_BARRIERS];
+  fau_loc_t             locs                [    NUM_LOCS];
+  logic         [ 63:0] mem                 [    NUM_LOCS] [NUM_WORDS];
+  bit                   throttle_hist       [           $];
+
+  longint               now = 0;
+  bit                   bar_accepted = 1'b0;
+  longint               last_full_time = -1;
+  int                   next_id = 1;
+  int                   outstanding = 0;
+  int                   passed = 0;
+  int                   failed = 0;
 
   // stimulus knobs, set per phase
-  int                  park_pct;
-  int                  write_pct;
-  int                  write_change_pct;
-  int                  loss_pct;
-  int                  bar_pct;
-  int                  bar_reset_pct;
-  int                  bar_ids;
-  int                  bar_max_count;
-  int                  rsp_ready_pct;
-  int                  recheck_ready_pct;
-  int                  timeout_max;
-  bit                  allow_full;
-  int                  hold_recheck;
-  int                  loss_flood;
+  int                   park_pct;
+  int                   write_pct;
+  int                   write_change_pct;
+  int                   loss_pct;
+  int                   bar_pct;
+  int                   bar_reset_pct;
+  int                   bar_ids;
+  int                   bar_max_count;
+  int                   rsp_ready_pct;
+  int                   timeout_max;
+  bit                   allow_full;
+  int                   loss_flood;
 
   // one cycle of forced stimulus, consumed by the driver
-  bit                  force_bar;
-  fau_bar_req_t        force_bar_req;
-  bit                  force_reset;
-  int                  force_reset_id;
-  int                  force_park_loc;
-  int                  force_park_timeout;
-  int                  force_park_id;
-  int                  force_write_loc;
-  int                  force_write_word;
-  logic         [63:0] force_write_value;
+  bit                   force_bar;
+  fau_bar_req_t         force_bar_req;
+  bit                   force_reset;
+  int                   force_reset_id;
+  int                   force_park_loc;
+  int                   force_park_timeout;
+  int                   force_park_id;
+  bit                   force_park_at;
+  fau_size_e            force_park_size;
+  logic         [  5:0] force_park_offset;
+  bit                   force_write;
+  write_op_t            force_write_op;
+  int                   force_loss_loc;
+  fau_status_e          answer_status       [int];
+  logic         [127:0] answer_data         [int];
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -175,19 +179,16 @@ module tb_fau_sync;
     return 1'b0;
   endfunction
 
-  function automatic bit loc_in_alu(int loc);
-    foreach (alu_pipe[i]) if (alu_pipe[i].issue.loc == locs[loc]) return 1'b1;
-    return 1'b0;
-  endfunction
-
-  function automatic void refresh_differ(int loc);
+  // a write leaves every waiter of its line a word that any later OK answer may carry
+  function automatic void note_write(int loc);
     foreach (waiters[id]) begin
       waiter_c w = waiters[id];
-      if (w.loc != loc) continue;
-      if (read_word(loc, w.offset, w.size) != w.cmp) begin
+      logic [63:0] word;
+      if (w.loc != loc || w.lost) continue;
+      word = read_word(loc, w.offset, w.size);
+      if (word != w.cmp) begin
+        w.seen.push_back(word);
         if (w.differ_since < 0) w.differ_since = now;
-      end else begin
-        w.differ_since = -1;
       end
     end
   endfunction
@@ -214,6 +215,8 @@ module tb_fau_sync;
               "waiter %0d RETRY without full table", id));
         default: check(1'b0, $sformatf("waiter %0d status %0d", id, rsp.status));
       endcase
+      answer_status[id] = rsp.status;
+      answer_data[id]   = rsp.data;
       waiters.delete(id);
     end else if (bar_expect.exists(id)) begin
       if (bar_expect[id].status == ST_ERR_BARRIER) begin
@@ -273,12 +276,13 @@ module tb_fau_sync;
   endfunction
 
   // stimulus builders
-  function automatic fau_sync_evt_t make_park(int loc, int id, int timeout);
+  function automatic fau_sync_evt_t make_park_at(int loc, int id, int timeout, fau_size_e size,
+                                                 logic [5:0] offset);
     fau_sync_evt_t evt = '0;
     waiter_c       w = new();
     w.loc = loc;
-    w.size = ($urandom_range(0, 3) == 0) ? SZ_W : SZ_D;
-    w.offset = {3'($urandom_range(0, NUM_WORDS - 1)), (w.size == SZ_W) ? 1'($urandom) : 1'b0, 2'b0};
+    w.size = size;
+    w.offset = offset;
     w.cmp = read_word(loc, w.offset, w.size);
     w.timeout = timeout;
     w.park_time = now;
@@ -292,38 +296,107 @@ module tb_fau_sync;
     evt.tag     = TAG_W'(id);
     evt.size    = w.size;
     evt.offset  = w.offset;
-    evt.value   = w.cmp;
+    evt.value   = ROW_W'(w.cmp);
     evt.timeout = TIMEOUT_W'(timeout);
     return evt;
   endfunction
 
-  function automatic fau_sync_evt_t make_write(int loc, int word, logic [63:0] value);
-    fau_sync_evt_t evt = '0;
-    mem[loc][word] = value;
-    refresh_differ(loc);
-    evt.kind = EV_WRITE;
-    evt.loc  = locs[loc];
+  function automatic fau_sync_evt_t make_park(int loc, int id, int timeout);
+    fau_size_e size = ($urandom_range(0, 3) == 0) ? SZ_W : SZ_D;
+    logic [5:0] offset = {
+      3'($urandom_range(0, NUM_WORDS - 1)), (size == SZ_W) ? 1'($urandom) : 1'b0, 2'b0
+    };
+    return make_park_at(loc, id, timeout, size, offset);
+  endfunction
+
+  // operand bytes of a size, from byte 0
+  function automatic logic [127:0] size_mask(fau_size_e size);
+    if (size == SZ_W) return {96'b0, {32{1'b1}}};
+    if (size == SZ_D) return {64'b0, {64{1'b1}}};
+    return '1;
+  endfunction
+
+  function automatic bit less_than(logic [127:0] x, logic [127:0] y, fau_size_e size,
+                                   bit signed_cmp);
+    if (size == SZ_W)
+      return signed_cmp ? ($signed(x[31:0]) < $signed(y[31:0])) : (x[31:0] < y[31:0]);
+    return signed_cmp ? ($signed(x[63:0]) < $signed(y[63:0])) : (x[63:0] < y[63:0]);
+  endfunction
+
+  // the new operand of a write, as the interface specification defines each opcode
+  function automatic logic [127:0] op_result(fau_op_e op, fau_size_e size, logic [127:0] m,
+                                             logic [127:0] a, logic [127:0] b);
+    logic [127:0] mask = size_mask(size);
+    logic [127:0] r;
+    m = m & mask;
+    a = a & mask;
+    b = b & mask;
+    case (op)
+      OP_SWAP: r = a;
+      OP_ADD:  r = m + a;
+      OP_AND:  r = m & a;
+      OP_OR:   r = m | a;
+      OP_XOR:  r = m ^ a;
+      OP_MIN:  r = less_than(a, m, size, 1'b1) ? a : m;
+      OP_MAX:  r = less_than(m, a, size, 1'b1) ? a : m;
+      OP_MINU: r = less_than(a, m, size, 1'b0) ? a : m;
+      OP_MAXU: r = less_than(m, a, size, 1'b0) ? a : m;
+      OP_CAS:  r = (m == a) ? b : m;
+      default: r = m;
+    endcase
+    return r & mask;
+  endfunction
+
+  function automatic logic [127:0] row_of(int loc, logic [5:0] offset);
+    return {mem[loc][{offset[5:4], 1'b1}], mem[loc][{offset[5:4], 1'b0}]};
+  endfunction
+
+  function automatic logic [127:0] operand_of(int loc, fau_size_e size, logic [5:0] offset);
+    return (row_of(loc, offset) >> (8 * int'(offset[3:0]))) & size_mask(size);
+  endfunction
+
+  // a write as the alu reports it, applied to the model's line
+  function automatic fau_sync_evt_t make_write_op(write_op_t w);
+    fau_sync_evt_t         evt = '0;
+    int                    shift = 8 * int'(w.offset[3:0]);
+    logic          [127:0] old_row = row_of(w.loc, w.offset);
+    logic          [127:0] result;
+    logic          [127:0] new_row;
+    result = op_result(w.op, w.size, old_row >> shift, w.a, w.b);
+    new_row = (old_row & ~(size_mask(w.size) << shift)) | (result << shift);
+    mem[w.loc][{w.offset[5:4], 1'b0}] = new_row[63:0];
+    mem[w.loc][{w.offset[5:4], 1'b1}] = new_row[127:64];
+    note_write(w.loc);
+    evt.kind   = EV_WRITE;
+    evt.loc    = locs[w.loc];
+    evt.size   = w.size;
+    evt.offset = w.offset;
+    evt.value  = new_row;
+    for (int lane = 0; lane < ROW_LANES; lane++)
+    evt.changed[lane] = (new_row[32*lane+:32] != old_row[32*lane+:32]);
     return evt;
   endfunction
 
-  function automatic fau_sync_evt_t make_result(fau_issue_t issue);
-    fau_sync_evt_t        evt = '0;
-    int                   loc = loc_index(issue.loc);
-    logic          [63:0] value = read_word(loc, issue.offset, issue.size);
-    evt.kind    = EV_RECHECK;
-    evt.loc     = issue.loc;
-    evt.waiter  = issue.waiter;
-    evt.differs = (value != issue.cmp);
-    evt.value   = value;
-    if (evt.differs) begin
-      foreach (waiters[id]) begin
-        waiter_c w = waiters[id];
-        if (w.loc == loc && w.offset == issue.offset && w.size == issue.size &&
-            w.cmp == issue.cmp && !w.lost)
-          w.seen.push_back(value);
-      end
+  // a SWAP of a random size, which leaves its operand as it was unless change is set
+  function automatic fau_sync_evt_t make_random_write(int loc, bit change);
+    write_op_t w;
+    int        pick = $urandom_range(0, 3);
+    w.loc  = loc;
+    w.op   = OP_SWAP;
+    w.size = (pick == 0) ? SZ_W : ((pick == 1) ? SZ_Q : SZ_D);
+    case (w.size)
+      SZ_W: w.offset = {4'($urandom), 2'b0};
+      SZ_D: w.offset = {3'($urandom), 3'b0};
+      default: w.offset = {2'($urandom), 4'b0};
+    endcase
+    w.a = operand_of(loc, w.size, w.offset);
+    if (change) begin
+      pick = $urandom_range(0, 9);
+      if (pick < 4) w.a = w.a ^ (128'h1 << $urandom_range(0, (w.size == SZ_W) ? 31 : 63));
+      else w.a = {$urandom, $urandom, $urandom, $urandom};
     end
-    return evt;
+    w.b = '0;
+    return make_write_op(w);
   endfunction
 
   function automatic int new_id();
@@ -337,13 +410,6 @@ module tb_fau_sync;
     if (pick < 4 || timeout_max == 0) return 0;
     if (pick < 7) return $urandom_range(1, 64);
     return $urandom_range(1, timeout_max);
-  endfunction
-
-  function automatic logic [63:0] random_value(int loc, int word);
-    int pick = $urandom_range(0, 9);
-    if (pick < 4) return mem[loc][word];
-    if (pick < 6) return mem[loc][word] ^ (64'h1 << $urandom_range(0, 63));
-    return {$urandom, $urandom};
   endfunction
 
   // obligations and unwatch
@@ -385,26 +451,12 @@ module tb_fau_sync;
     err_logged[id] = 1'b1;
   endfunction
 
-  function automatic void check_recheck(fau_issue_t issue);
-    int loc = loc_index(issue.loc);
-    bit found = 1'b0;
-    foreach (waiters[id]) begin
-      waiter_c w = waiters[id];
-      if (w.loc == loc && w.offset == issue.offset && w.size == issue.size && w.cmp == issue.cmp)
-        found = 1'b1;
-    end
-    check(found && issue.recheck && issue.wordpair == issue.offset[5:4], $sformatf(
-          "recheck for loc %0d offset %0d matches no parked waiter", loc, issue.offset));
-  endfunction
-
   // one cycle: decide everything for the coming rising edge
   task automatic step();
-    bit            alu_busy;
-    bit            can_issue;
-    bit            bar_taken;
-    int            loc;
-    int            loss_loc = -1;
-    fau_sync_evt_t evt;
+    bit can_issue;
+    bit bar_taken;
+    int loc;
+    int loss_loc = -1;
 
     @(negedge clk);
     now++;
@@ -422,39 +474,24 @@ module tb_fau_sync;
     if (throttle_hist.size() > THROTTLE_LAG) void'(throttle_hist.pop_front());
     can_issue = !throttled_lately();
 
-    // alu results leave in order at a fixed latency
-    alu_busy  = 1'b0;
-    if (alu_pipe.size() != 0 && alu_pipe[0].exit_time == now) begin
+    if (can_issue && force_park_loc >= 0) begin
       alu_sync_evt_valid = 1'b1;
-      alu_sync_evt       = make_result(alu_pipe[0].issue);
-      void'(alu_pipe.pop_front());
-      alu_busy = 1'b1;
-    end
-
-    if (!alu_busy && can_issue && force_park_loc >= 0) begin
+      alu_sync_evt = force_park_at ? make_park_at(force_park_loc, force_park_id, force_park_timeout,
+                                                  force_park_size, force_park_offset) :
+          make_park(force_park_loc, force_park_id, force_park_timeout);
+      force_park_loc = -1;
+    end else if (can_issue && force_write) begin
       alu_sync_evt_valid = 1'b1;
-      alu_sync_evt       = make_park(force_park_loc, force_park_id, force_park_timeout);
-      force_park_loc     = -1;
-    end else if (!alu_busy && can_issue && force_write_loc >= 0) begin
-      alu_sync_evt_valid = 1'b1;
-      alu_sync_evt       = make_write(force_write_loc, force_write_word, force_write_value);
-      force_write_loc    = -1;
-    end else if (!alu_busy && can_issue) begin
+      alu_sync_evt       = make_write_op(force_write_op);
+      force_write        = 1'b0;
+    end else if (can_issue) begin
       loc = $urandom_range(0, NUM_LOCS - 1);
       if ($urandom_range(0, 99) < park_pct && (allow_full || outstanding < PARK_LIMIT)) begin
         alu_sync_evt_valid = 1'b1;
         alu_sync_evt       = make_park(loc, new_id(), random_timeout());
       end else if ($urandom_range(0, 99) < write_pct) begin
-        int word = $urandom_range(0, NUM_WORDS - 1);
         alu_sync_evt_valid = 1'b1;
-        alu_sync_evt = make_write(
-            loc,
-            word,
-            ($urandom_range(
-                0, 99
-            ) < write_change_pct) ? random_value(
-                loc, word) : mem[loc][word]
-        );
+        alu_sync_evt       = make_random_write(loc, $urandom_range(0, 99) < write_change_pct);
       end
     end
 
@@ -464,8 +501,12 @@ module tb_fau_sync;
       loss_flood--;
     end else if (can_issue && $urandom_range(0, 999) < loss_pct) begin
       loss_loc = $urandom_range(0, NUM_LOCS - 1);
-      if (loc_in_alu(loss_loc) || (alu_sync_evt_valid && alu_sync_evt.loc == locs[loss_loc]))
-        loss_loc = -1;
+      if (alu_sync_evt_valid && alu_sync_evt.loc == locs[loss_loc]) loss_loc = -1;
+    end
+    if (force_loss_loc >= 0 && loss_loc < 0 &&
+        !(alu_sync_evt_valid && alu_sync_evt.loc == locs[force_loss_loc])) begin
+      loss_loc       = force_loss_loc;
+      force_loss_loc = -1;
     end
     if (!sync_store_loss_ready) loss_loc = -1;
     if (loss_loc >= 0) begin
@@ -478,7 +519,6 @@ module tb_fau_sync;
         end
       end
       for (int word = 0; word < NUM_WORDS; word++) mem[loss_loc][word] = {$urandom, $urandom};
-      refresh_differ(loss_loc);
     end
 
     // barrier arrivals and resets
@@ -508,9 +548,6 @@ module tb_fau_sync;
     end
 
     egress_sync_rsp_ready = ($urandom_range(0, 99) < rsp_ready_pct);
-    sched_sync_recheck_ready = (hold_recheck == 0) && can_issue &&
-        ($urandom_range(0, 99) < recheck_ready_pct);
-    if (hold_recheck > 0) hold_recheck--;
 
     #1;
     bar_taken = ingress_sync_bar_valid && sync_ingress_bar_ready;
@@ -521,10 +558,6 @@ module tb_fau_sync;
                        outstanding > NUM_WAITERS);
     end
     if (sync_egress_rsp_valid && egress_sync_rsp_ready) take_response(sync_egress_rsp);
-    if (sync_sched_recheck_valid && sched_sync_recheck_ready) begin
-      check_recheck(sync_sched_recheck);
-      alu_pipe.push_back('{now + ALU_LATENCY, sync_sched_recheck});
-    end
     if (sync_store_unwatch_valid) check_unwatch(sync_store_unwatch);
     if (sync_regs_log_valid) check_log(sync_regs_log);
     check_obligations();
@@ -534,15 +567,14 @@ module tb_fau_sync;
   endtask
 
   task automatic quiet();
-    park_pct          = 0;
-    write_pct         = 0;
-    write_change_pct  = 0;
-    loss_pct          = 0;
-    bar_pct           = 0;
-    bar_reset_pct     = 0;
-    rsp_ready_pct     = 100;
-    recheck_ready_pct = 100;
-    allow_full        = 1'b0;
+    park_pct         = 0;
+    write_pct        = 0;
+    write_change_pct = 0;
+    loss_pct         = 0;
+    bar_pct          = 0;
+    bar_reset_pct    = 0;
+    rsp_ready_pct    = 100;
+    allow_full       = 1'b0;
   endtask
 
   task automatic run(int cycles);
@@ -563,7 +595,7 @@ module tb_fau_sync;
         step();
       end
     end
-    while ((outstanding != 0 || alu_pipe.size() != 0) && waited < 5000) begin
+    while (outstanding != 0 && waited < 5000) begin
       step();
       waited++;
     end
@@ -604,28 +636,45 @@ module tb_fau_sync;
     while (force_park_loc >= 0) step();
   endtask
 
+  task automatic park_at(int loc, fau_size_e size, logic [5:0] offset, output int id);
+    force_park_at     = 1'b1;
+    force_park_size   = size;
+    force_park_offset = offset;
+    park_directed(loc, 0, id);
+    force_park_at = 1'b0;
+  endtask
+
+  task automatic write_op_directed(write_op_t w);
+    force_write_op = w;
+    force_write    = 1'b1;
+    while (force_write) step();
+  endtask
+
   task automatic write_directed(int loc, int word, logic [63:0] value);
-    force_write_loc   = loc;
-    force_write_word  = word;
-    force_write_value = value;
-    while (force_write_loc >= 0) step();
+    write_op_t w;
+    w.loc    = loc;
+    w.op     = OP_SWAP;
+    w.size   = SZ_D;
+    w.offset = {3'(word), 3'b0};
+    w.a      = {64'b0, value};
+    w.b      = '0;
+    write_op_directed(w);
   endtask
 
   // phases
   task automatic phase_random(int cycles, bit full);
     quiet();
-    park_pct          = full ? 60 : 25;
-    write_pct         = 50;
-    write_change_pct  = 30;
-    loss_pct          = 6;
-    bar_pct           = full ? 0 : 10;
-    bar_reset_pct     = 8;
-    bar_ids           = BAR_IDS;
-    bar_max_count     = 6;
-    rsp_ready_pct     = 85;
-    recheck_ready_pct = 70;
-    timeout_max       = 1500;
-    allow_full        = full;
+    park_pct         = full ? 60 : 25;
+    write_pct        = 50;
+    write_change_pct = 30;
+    loss_pct         = 6;
+    bar_pct          = full ? 0 : 10;
+    bar_reset_pct    = 8;
+    bar_ids          = BAR_IDS;
+    bar_max_count    = 6;
+    rsp_ready_pct    = 85;
+    timeout_max      = 1500;
+    allow_full       = full;
     run(cycles);
     drain(full ? "random full" : "random");
   endtask
@@ -660,27 +709,84 @@ module tb_fau_sync;
     drain("barrier reset");
   endtask
 
-  // the sweep finds the waiter while its recheck waits at the scheduler
-  task automatic phase_timeout_in_recheck(bit change);
-    int id;
-    quiet();
-    park_directed(0, 40, id);
-    run(3);
-    hold_recheck = 300;
-    write_directed(0, 0, mem[0][0]);
-    run(100);
-    check(sync_sched_recheck_valid, "recheck waits at the scheduler");
-    run(150);
-    check(waiters.exists(id), "no answer while the recheck is in flight");
-    if (change) begin
-      for (int word = 0; word < NUM_WORDS; word++) write_directed(0, word, ~mem[0][word]);
-    end
-    run(100);
-    check(!waiters.exists(id), "single answer once the recheck returns");
-    drain("time-out during recheck");
+  // three count-one arrivals and a waiter answered by a loss fill the response queue
+  task automatic fill_responses();
+    int filler;
+    park_directed(NUM_LOCS - 1, 0, filler);
+    run(5);
+    rsp_ready_pct = 0;
+    for (int i = 0; i < 3; i++) arrive((30 + i) % NUM_BARRIERS, 1);
+    force_loss_loc = NUM_LOCS - 1;
+    run(10);
+    check(dut.rsp_count == 3'(4), "response queue full");
   endtask
 
-  // every timed waiter meets its bound while rechecks use every cycle
+  // a time-out and a wake of one waiter meet while its answer cannot leave, and it gets one
+  // answer. A wake before the time-out is due is answered OK.
+  task automatic phase_timeout_race(bit wake_first);
+    int          id;
+    int          word;
+    logic [63:0] woken;
+    quiet();
+    park_directed(0, 40, id);
+    word = int'(waiters[id].offset[5:3]);
+    fill_responses();
+    if (wake_first) begin
+      write_directed(0, word, ~mem[0][word]);
+      woken = read_word(0, waiters[id].offset, waiters[id].size);
+    end
+    while (now < waiters[id].park_time + 450) step();
+    if (!wake_first) write_directed(0, word, ~mem[0][word]);
+    run(5);
+    check(waiters.exists(id), "no answer while the response queue is full");
+    rsp_ready_pct = 100;
+    run(50);
+    check(!waiters.exists(id), "one answer once the response queue drains");
+    if (wake_first) begin
+      check(answer_status[id] == ST_OK && answer_data[id] == {64'b0, woken}, $sformatf(
+            "waiter woken before its time-out answered %0d data %h",
+            answer_status[id],
+            answer_data[id]
+            ));
+    end
+    drain(wake_first ? "wake before time-out" : "write after time-out");
+  endtask
+
+  // wakes fill every wake buffer while the response queue is full, and the next waking write
+  // holds the event queue until a buffer is free
+  task automatic phase_wake_buffers();
+    int          ids         [5];
+    logic [63:0] woken       [5];
+    bit          held = 1'b0;
+    quiet();
+    foreach (ids[i]) park_at(2, SZ_D, {3'(i), 3'b0}, ids[i]);
+    fill_responses();
+    foreach (ids[i]) begin
+      write_directed(2, i, ~mem[2][i]);
+      woken[i] = mem[2][i];
+    end
+    repeat (10) begin
+      step();
+      if (dut.ev_hold) held = 1'b1;
+    end
+    check(held, "a waking write waits for a wake buffer");
+    rsp_ready_pct = 100;
+    run(60);
+    foreach (ids[i]) begin
+      check(!waiters.exists(ids[i]
+            ) && answer_status[ids[i]] == ST_OK && answer_data[ids[i]] == {64'b0, woken[i]},
+            $sformatf(
+            "waiter %0d of the wake buffer test answered %0d data %h, expected OK %h",
+            i,
+            answer_status[ids[i]],
+            answer_data[ids[i]],
+            woken[i]
+            ));
+    end
+    drain("wake buffers");
+  endtask
+
+  // every timed waiter meets its bound while writes use every cycle
   task automatic phase_sweep_load();
     int id;
     quiet();
@@ -688,13 +794,12 @@ module tb_fau_sync;
     for (int i = 0; i < SWEEP_WAITERS; i++) begin
       park_directed(i % 4, (i % 5 == 0) ? 0 : $urandom_range(50, 1500), id);
     end
-    write_pct         = 100;
-    write_change_pct  = 0;
-    recheck_ready_pct = 100;
+    write_pct        = 100;
+    write_change_pct = 0;
     run(2500);
     write_change_pct = 100;
     run(1500);
-    drain("sweep under recheck load");
+    drain("sweep under write load");
   endtask
 
   // a full table answers parks and arrivals with RETRY
@@ -714,6 +819,165 @@ module tb_fau_sync;
     run(20);
     check(bars[3].gen == (gen + 1) % 65536, "count-one barrier completes with a full table");
     drain("full table");
+  endtask
+
+  function automatic bit left_parked(int ids[$]);
+    foreach (ids[i]) if (waiters.exists(ids[i])) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // the first write of a pair changes the operand and the second undoes it
+  function automatic void undo_pair(write_kind_t kind, int loc, logic [5:0] offset,
+                                    output write_op_t first, output write_op_t second);
+    logic [127:0] mask = size_mask(kind.size);
+    logic [127:0] m = operand_of(loc, kind.size, offset);
+    logic [127:0] flip = ({$urandom, $urandom, $urandom, $urandom} | 128'h1) & mask;
+    logic [127:0] bit0 = 128'h0000_0001_0000_0001_0000_0001_0000_0001 & mask;
+    logic [127:0] bit1 = bit0 << 1;
+    first.loc    = loc;
+    first.size   = kind.size;
+    first.offset = offset;
+    first.op     = kind.op;
+    first.b      = '0;
+    second       = first;
+    case (kind.op)
+      OP_SWAP: begin
+        first.a  = m ^ flip;
+        second.a = m;
+      end
+      OP_ADD: begin
+        first.a  = flip;
+        second.a = (~flip + 1'b1) & mask;
+      end
+      OP_XOR: begin
+        first.a  = flip;
+        second.a = flip;
+      end
+      OP_AND: begin
+        first.a   = mask & ~bit0;
+        second.op = OP_OR;
+        second.a  = bit0;
+      end
+      OP_OR: begin
+        first.a   = bit1;
+        second.op = OP_AND;
+        second.a  = mask & ~bit1;
+      end
+      OP_MIN, OP_MINU: begin
+        first.a   = (m - 1'b1) & mask;
+        second.op = (kind.op == OP_MIN) ? OP_MAX : OP_MAXU;
+        second.a  = m;
+      end
+      OP_MAX, OP_MAXU: begin
+        first.a   = (m + 1'b1) & mask;
+        second.op = (kind.op == OP_MAX) ? OP_MIN : OP_MINU;
+        second.a  = m;
+      end
+      default: begin
+        first.a  = m;
+        first.b  = m ^ flip;
+        second.a = m ^ flip;
+        second.b = m;
+      end
+    endcase
+  endfunction
+
+  // Two writes to a watched row with 0 to 9 idle cycles between them, the second undoing the
+  // first. A waiter whose word the first write changed is answered OK with the word that write
+  // left, since no later word differs from its value. Every other waiter stays parked.
+  task automatic phase_restore_write();
+    write_kind_t kinds          [$];
+    int          case_count = 0;
+    quiet();
+    for (int op = int'(OP_SWAP); op <= int'(OP_MAXU); op++) begin
+      kinds.push_back('{fau_op_e'(op), SZ_W});
+      kinds.push_back('{fau_op_e'(op), SZ_D});
+    end
+    kinds.push_back('{OP_CAS, SZ_D});
+    kinds.push_back('{OP_CAS, SZ_Q});
+    foreach (kinds[k]) begin
+      for (int gap = 0; gap < 10; gap++) begin
+        int               loc = case_count % NUM_LOCS;
+        logic      [ 1:0] row = 2'($urandom);
+        logic      [ 5:0] offset;
+        int               ids                         [$];
+        logic      [63:0] after_first                 [int];
+        write_op_t        first;
+        write_op_t        second;
+        int               waited = 0;
+        case_count++;
+
+        // lanes with bit 0 set and bit 1 clear, so every opcode can change them and undo it
+        for (int word = 0; word < NUM_WORDS; word++)
+        mem[loc][word] = ({$urandom, $urandom} | 64'h0000_0001_0000_0001) & ~64'h0000_0002_0000_0002;
+
+        // a waiter on every word of the row and one on the next row
+        for (int lane = 0; lane < 4; lane++) begin
+          int id;
+          park_at(loc, SZ_W, {row, 2'(lane), 2'b0}, id);
+          ids.push_back(id);
+        end
+        for (int half = 0; half < 2; half++) begin
+          int id;
+          park_at(loc, SZ_D, {row, 1'(half), 3'b0}, id);
+          ids.push_back(id);
+        end
+        begin
+          int id;
+          park_at(loc, SZ_D, {row ^ 2'b01, 4'b0}, id);
+          ids.push_back(id);
+        end
+        run(3);
+
+        case (kinds[k].size)
+          SZ_W: offset = {row, 2'($urandom), 2'b0};
+          SZ_D: offset = {row, 1'($urandom), 3'b0};
+          default: offset = {row, 4'b0};
+        endcase
+        undo_pair(kinds[k], loc, offset, first, second);
+        write_op_directed(first);
+        foreach (ids[i])
+        after_first[ids[i]] = read_word(loc, waiters[ids[i]].offset, waiters[ids[i]].size);
+        run(gap);
+        write_op_directed(second);
+        run(30);
+
+        foreach (ids[i]) begin
+          int id = ids[i];
+          string what = $sformatf(
+              "%s.%s gap %0d, waiter %0d", kinds[k].op.name(), kinds[k].size.name(), gap, id
+          );
+          if (waiters.exists(id)) begin
+            check(after_first[id] == waiters[id].cmp, {what, ": not answered after its word changed"
+                  });
+          end else begin
+            check(answer_status[id] == ST_OK && answer_data[id] == {64'b0, after_first[id]},
+                  $sformatf(
+                  "%s: answered %0d data %h, expected OK %h",
+                  what,
+                  answer_status[id],
+                  answer_data[id],
+                  after_first[id]
+                  ));
+          end
+        end
+
+        // a loss answers the waiters left parked
+        force_loss_loc = loc;
+        while (waited < 200 && left_parked(
+            ids
+        )) begin
+          step();
+          waited++;
+        end
+        foreach (ids[i]) begin
+          answer_status.delete(ids[i]);
+          answer_data.delete(ids[i]);
+        end
+        check(!left_parked(ids), "waiters of a restore case answered after the loss");
+      end
+    end
+    drain("restore write");
   endtask
 
   // answers blocked at egress while a wake waits and losses stream in
@@ -750,8 +1014,10 @@ module tb_fau_sync;
   endtask
 
   initial begin
-    int seed;
+    int    seed;
+    string test;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test)) test = "";
     void'($urandom(seed));
     for (int i = 0; i < NUM_LOCS; i++) locs[i] = fau_loc_t'(i * 73 + 5);
     for (int i = 0; i < NUM_LOCS; i++)
@@ -768,13 +1034,13 @@ module tb_fau_sync;
     store_sync_loss           = '0;
     regs_sync_bar_reset_valid = 1'b0;
     regs_sync_bar_reset_id    = '0;
-    sched_sync_recheck_ready  = 1'b0;
     egress_sync_rsp_ready     = 1'b0;
     force_bar                 = 1'b0;
     force_reset               = 1'b0;
     force_park_loc            = -1;
-    force_write_loc           = -1;
-    hold_recheck              = 0;
+    force_park_at             = 1'b0;
+    force_write               = 1'b0;
+    force_loss_loc            = -1;
     loss_flood                = 0;
     timeout_max               = 0;
     bar_ids                   = 1;
@@ -783,15 +1049,21 @@ module tb_fau_sync;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
 
-    phase_random(20000, 1'b0);
-    phase_barrier_reset();
-    phase_timeout_in_recheck(1'b0);
-    phase_timeout_in_recheck(1'b1);
-    phase_sweep_load();
-    phase_full_table();
-    phase_loss_flood();
-    phase_random(20000, 1'b1);
-    phase_random(20000, 1'b0);
+    if (test == "restore_write") begin
+      phase_restore_write();
+    end else begin
+      phase_random(20000, 1'b0);
+      phase_barrier_reset();
+      phase_timeout_race(1'b1);
+      phase_timeout_race(1'b0);
+      phase_sweep_load();
+      phase_full_table();
+      phase_loss_flood();
+      phase_restore_write();
+      phase_wake_buffers();
+      phase_random(20000, 1'b1);
+      phase_random(20000, 1'b0);
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "fau_sync unit test failed");
