@@ -65,7 +65,7 @@ Module             Job
                    and their arbitration, landing buffer, outbound line path, partials
 ``fau_alu``        stages I, R, D, X, W, row bypass, forwarding loop, every operation
 ``fau_agent``      trackers, ReadOwn, CompAck, fills, write-back channel, snoop channel
-``fau_sync``       barrier contexts, wait table, rechecks, time-out sweep
+``fau_sync``       barrier contexts, wait table, wake buffers, time-out sweep
 ``fau_egress``     response arbitration and response credits
 ``fau_regs``       APB register file, region table, apply, error log, interrupt
 ``fau_ready_ctrl`` reset synchronizer and the ready output
@@ -158,16 +158,33 @@ Synchronization unit
 ALU events enter a 16-deep queue that takes one per cycle. It raises the
 scheduler throttle at ten entries, because up to six more events can still
 arrive (one op in each of stages I to W and one issued in the cycle the
-throttle is seen). Barrier arrivals are registered, decided against their
-context in the next cycle and applied to the wait table in the cycle after.
-The applying stage has the payload RAM port and a response lane reserved, and
-the port then serves answers, events and recheck reads in this order. A
-barrier reset is delayed by one cycle so that it keeps its order against the
-arrivals. The entry, recheck and answer pickers search from registered state
-only and never offer their last pick again in the next cycle. The time-out sweep reads
-one deadline per cycle. A park writes its deadline at most once every three
-cycles, so that a full sweep takes at most 384 cycles and a time-out is
-answered within its 512-cycle window.
+throttle is seen).
+
+A wait entry keeps the place of its word in flops: the row of the line, the
+32-bit lane in the row and whether the word is 4 or 8 bytes. A write event
+carries the new row and the lanes that the write changed, which the ALU finds
+by comparing the old and the new row in stage W. A waiter parks only while
+its word equals its value, and it sees every later write of its line in
+order. The first write that changes a lane of its word is therefore the one
+that makes the word differ, and that write answers it. The write's row is
+kept in one of four wake buffers, every waiter that the write answers records
+the buffer, and each response takes its word from there. A buffer is free
+again once none of its waiters is left in the table. A write that would
+answer a waiter while all four buffers are in use waits at the head of the
+queue. For each entry the decision takes the key compare and a check of four
+lane bits, and no stored value is compared.
+
+Barrier arrivals are registered, decided against their context in the next
+cycle and applied to the wait table in the cycle after. The applying stage
+has the payload RAM port and a response lane reserved, and the port then
+serves answers and parks in this order. A barrier reset is delayed by one
+cycle so that it keeps its order against the arrivals. The entry and answer
+pickers search from registered state only and never offer their last pick
+again in the next cycle. The time-out sweep reads one deadline per cycle. A
+park writes its deadline at most once every three cycles, so that a full
+sweep takes at most 384 cycles and a time-out is answered within its
+512-cycle window. An entry that a write, a loss or the sweep has answered
+takes no other answer.
 
 Clocking and reset
 ------------------
@@ -379,10 +396,12 @@ entry, and an entry in WAIT_WAY has at most one lookup in flight.
 Synchronization unit
 ~~~~~~~~~~~~~~~~~~~~
 
-ALU events (park, write to a watched line, recheck result) arrive on
-``alu_sync_evt`` in stage W order. Losses arrive on ``store_sync_loss``. A
-recheck request enters the scheduler on ``sync_sched_recheck``.
+ALU events (park, write to a watched line) arrive on ``alu_sync_evt`` in
+stage W order. A write's event carries the new row in ``value`` and its
+changed 32-bit lanes in ``changed``. Losses arrive on ``store_sync_loss``.
 ``sync_sched_throttle`` stops issue while the event queue is nearly full.
+The unit sends no recheck, so ``fau_top`` ties the scheduler's
+``sync_sched_recheck_valid`` low.
 
 The store reports a loss only for a line whose watched bit is set when its
 read-out is summed, and it holds the read-out's completion until
