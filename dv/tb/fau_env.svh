@@ -26,6 +26,7 @@ class fau_env;
   int               checked_lines;
   bit               paused;
   bit               hung;
+  tb_op             accepted_now;
 
   fau_region_t      shadow              [NUM_REGIONS];
 
@@ -75,7 +76,9 @@ class fau_env;
     o.id = next_id++;
     o.requester = int'(o.flit.hdr.rid);
     o.issue_cycle = tb_report::cycle;
-    scoreboard.add_op(o);
+    o.line = o.flit.hdr.addr[47:6];
+    o.offset = int'(o.flit.hdr.addr[5:0]);
+    o.nbytes = size_bytes(o.flit.hdr.size);
     outstanding[key] = o;
     fabric_queue[o.requester].push_back(o);
     if (r != null) r.outstanding++;
@@ -240,6 +243,7 @@ class fau_env;
       vif.fab_fau_req_valid = 1;
       o.sent = 1;
       o.send_cycle = tb_report::cycle;
+      accepted_now = o;
       req_credits--;
       sends++;
       if (first_send < 0) first_send = tb_report::cycle;
@@ -264,7 +268,25 @@ class fau_env;
     end
   endfunction
 
+  // completed APB accesses, before the requests accepted in the same cycle
+  function void monitor_apb();
+    if (!(vif.apb_fau_psel && vif.apb_fau_penable && vif.fau_apb_pready) || vif.fau_apb_pslverr)
+      return;
+    if (vif.apb_fau_pwrite) begin
+      scoreboard.register_write(vif.apb_fau_paddr, vif.apb_fau_pwdata);
+    end else begin
+      scoreboard.register_read(vif.apb_fau_paddr, vif.fau_apb_prdata);
+    end
+  endfunction
+
+  function void monitor_lines();
+    if (vif.fau_home_wb_valid) scoreboard.leaving(vif.fau_home_wb.line);
+    if (vif.fau_home_snprsp_valid && vif.fau_home_snprsp.hit) scoreboard.leaving(home.snp_line);
+  endfunction
+
   function void sample ();
+    tb_op accepted = accepted_now;
+    accepted_now = null;
     if (!vif.fau_ready) begin
       check_quiet_in_reset();
       req_credits = 0;
@@ -273,6 +295,10 @@ class fau_env;
       home.sample();
       return;
     end
+
+    monitor_apb();
+    if (accepted != null) scoreboard.accept(accepted);
+    monitor_lines();
 
     if (!prev_ready) begin
       ready_rise = tb_report::cycle;
@@ -300,7 +326,10 @@ class fau_env;
     if (vif.fab_fau_rsp_credit) rsp_grants++;
 
     home.sample();
-    if (tb_report::cycle % 16 == 0) watchdog();
+    if (tb_report::cycle % 16 == 0) begin
+      watchdog();
+      scoreboard.check_releases();
+    end
     step_requesters();
   endfunction
 
@@ -323,8 +352,8 @@ class fau_env;
     repeat (n) @(negedge vif.clk);
   endtask
 
-  // requesters pause until the regions are set up again, because requests sent during an
-  // apply may be checked against either table. The probe waits for the first credit.
+  // requesters pause until the regions are set up again, so that random traffic starts in an
+  // enabled region. The probe waits for the first credit.
   task reset_unit(int length = 20, bit with_probe = 0);
     tb_op probe;
     @(negedge vif.clk);
@@ -334,7 +363,6 @@ class fau_env;
     foreach (fabric_queue[i]) fabric_queue[i].delete();
     foreach (requesters[i]) requesters[i].outstanding = 0;
     scoreboard.reset();
-    foreach (scoreboard.regions[i]) scoreboard.regions[i] = '0;
     foreach (shadow[i]) shadow[i] = '0;
     tag_epoch = !tag_epoch;
     cycles(length);
@@ -440,7 +468,6 @@ class fau_env;
         break;
       end
     end while (pending[15:0] != 0);
-    for (int i = 0; i < NUM_REGIONS; i++) if (mask[i]) scoreboard.regions[i] = shadow[i];
   endtask
 
   task setup_default();

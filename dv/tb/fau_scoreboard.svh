@@ -1,7 +1,17 @@
 class fau_scoreboard;
-  tb_config    cfg;
-  line_model   lines  [     line_t];
-  fau_region_t regions[NUM_REGIONS];
+  // a PASSTHRU line must start to leave within this many cycles of its last answer
+  localparam longint RELEASE_LIMIT = 1000;
+
+  tb_config                      cfg;
+  line_model                     lines         [     line_t];
+  fau_region_t                   regions       [NUM_REGIONS];
+  fau_region_t                   shadow        [NUM_REGIONS];
+  fau_region_t                   applied       [NUM_REGIONS];
+  bit          [NUM_REGIONS-1:0] apply_mask;
+  tb_op                          held_for_apply[          $];
+  longint                        last_accept   [     line_t];
+  longint                        last_leaving  [     line_t];
+  longint                        release_due   [     line_t];
 
   function new(tb_config cfg);
     this.cfg = cfg;
@@ -20,16 +30,15 @@ class fau_scoreboard;
     endcase
   endfunction
 
-  function bit in_region(bit [ADDR_W-1:0] addr);
-    foreach (regions[i]) begin
-      if (regions[i].en && regions[i].base <= addr[47:12] && addr[47:12] <= regions[i].limit) begin
-        return 1;
-      end
+  // lowest enabled region that holds the address, or -1
+  function int region_of(fau_region_t map[NUM_REGIONS], bit [ADDR_W-1:0] addr);
+    foreach (map[i]) begin
+      if (map[i].en && map[i].base <= addr[47:12] && addr[47:12] <= map[i].limit) return i;
     end
-    return 0;
+    return -1;
   endfunction
 
-  function fau_status_e expect_status(fau_req_hdr_t hdr);
+  function fau_status_e expect_status(fau_req_hdr_t hdr, fau_region_t map[NUM_REGIONS]);
     if (hdr.opcode > OP_BARRIER || hdr.size == 2'd3 || !size_allowed(
             hdr.opcode, hdr.size
         ) || (hdr.nr && hdr.opcode >= OP_CAS)) begin
@@ -37,24 +46,87 @@ class fau_scoreboard;
     end
     if (hdr.opcode != OP_BARRIER) begin
       if (int'(hdr.addr[3:0]) % size_bytes(hdr.size) != 0) return ST_ERR_ALIGN;
-      if (!in_region(hdr.addr)) return ST_ERR_REGION;
+      if (region_of(map, hdr.addr) < 0) return ST_ERR_REGION;
     end else if (hdr.aux[16:8] == 0 || hdr.aux[16:8] > 256) begin
       return ST_ERR_BARRIER;
     end
     return ST_OK;
   endfunction
 
-  function void add_op(tb_op o);
-    o.expected = expect_status(o.flit.hdr);
-    o.line = o.flit.hdr.addr[47:6];
-    o.offset = int'(o.flit.hdr.addr[5:0]);
-    o.nbytes = size_bytes(o.flit.hdr.size);
+  // region registers as the unit's shadow copy holds them
+  function void register_write(bit [11:0] addr, bit [31:0] data);
+    int n;
+    if (addr == 12'h008) begin
+      apply_written(data[NUM_REGIONS-1:0]);
+      return;
+    end
+    if (addr < 12'h100 || addr >= 12'h100 + 12'(32 * NUM_REGIONS)) return;
+    n = int'(addr - 12'h100) / 32;
+    case (addr[4:0])
+      5'h00:   shadow[n].base[19:0] = data[31:12];
+      5'h04:   shadow[n].base[PAGE_W-1:20] = data[PAGE_W-21:0];
+      5'h08:   shadow[n].limit[19:0] = data[31:12];
+      5'h0c:   shadow[n].limit[PAGE_W-1:20] = data[PAGE_W-21:0];
+      5'h10: begin
+        shadow[n].en   = data[0];
+        shadow[n].mode = fau_mode_e'(data[1]);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // a read that shows no region pending means the apply has taken effect
+  function void register_read(bit [11:0] addr, bit [31:0] data);
+    if ((addr == 12'h008 && data[NUM_REGIONS-1:0] == 0) || (addr == 12'h004 && !data[0]))
+      apply_taken();
+  endfunction
+
+  // an APPLY written while another is pending joins it
+  function void apply_written(bit [NUM_REGIONS-1:0] mask);
+    if (mask == 0) return;
+    if (apply_mask == 0) applied = regions;
+    foreach (applied[i]) if (mask[i]) applied[i] = shadow[i];
+    apply_mask |= mask;
+  endfunction
+
+  // the requests held for the apply are checked against the new table, in arrival order
+  function void apply_taken();
+    if (apply_mask == 0) return;
+    regions = applied;
+    apply_mask = 0;
+    foreach (held_for_apply[i]) begin
+      held_for_apply[i].held_for_apply = 0;
+      check_in(held_for_apply[i]);
+    end
+    held_for_apply.delete();
+  endfunction
+
+  // requests accepted from an APPLY write on wait for it
+  function void accept(tb_op o);
+    if (o.opcode() <= OP_WAITNE) begin
+      last_accept[o.line] = o.send_cycle;
+      release_due.delete(o.line);
+    end
+    if (apply_mask != 0) begin
+      o.held_for_apply = 1;
+      held_for_apply.push_back(o);
+    end else begin
+      check_in(o);
+    end
+  endfunction
+
+  function void check_in(tb_op o);
+    int region = region_of(regions, o.flit.hdr.addr);
+    o.expected = expect_status(o.flit.hdr, regions);
+    o.mode = region >= 0 ? regions[region].mode : MODE_OWNED;
     o.line_op = o.expected == ST_OK && o.opcode() <= OP_WAITNE;
     if (o.line_op) get(o.line).add_op(o);
   endfunction
 
   function void response(tb_op o);
     bit status_ok;
+    // a held request is answered only after the apply took effect
+    if (o.held_for_apply) apply_taken();
     if (o.expected != ST_OK) status_ok = o.rsp_status == o.expected;
     else if (o.opcode() == OP_WAITNE)
       status_ok = o.rsp_status inside {ST_OK, ST_RECHECK, ST_TIMEOUT, ST_RETRY};
@@ -74,6 +146,31 @@ class fau_scoreboard;
       tb_report::error($sformatf("%s: data %h wider than the operand", o.describe(), o.rsp_data));
     end
     if (o.line_op) get(o.line).response(o);
+    if (o.line_op) expect_release(o);
+  endfunction
+
+  // a PASSTHRU line leaves after the last operation accepted on it
+  function void expect_release(tb_op o);
+    if (o.mode != MODE_PASSTHRU || last_accept[o.line] != o.send_cycle) return;
+    if (last_leaving.exists(o.line) && last_leaving[o.line] >= o.send_cycle) return;
+    release_due[o.line] = tb_report::cycle + RELEASE_LIMIT;
+  endfunction
+
+  // a write-back beat or snoop hit beat of the line is offered
+  function void leaving(line_t line);
+    last_leaving[line] = tb_report::cycle;
+    release_due.delete(line);
+  endfunction
+
+  function void check_releases();
+    line_t late[$];
+    foreach (release_due[l]) if (release_due[l] < tb_report::cycle) late.push_back(l);
+    foreach (late[i]) begin
+      tb_report::error(
+          $sformatf(
+          "PASSTHRU line %h still held %0d cycles after its last answer", late[i], RELEASE_LIMIT));
+      release_due.delete(late[i]);
+    end
   endfunction
 
   function void line_in(line_t line, line_data_t data);
@@ -86,10 +183,24 @@ class fau_scoreboard;
 
   function void reset();
     lines.delete();
+    foreach (regions[i]) begin
+      regions[i] = '0;
+      shadow[i]  = '0;
+      applied[i] = '0;
+    end
+    apply_mask = 0;
+    held_for_apply.delete();
+    last_accept.delete();
+    last_leaving.delete();
+    release_due.delete();
   endfunction
 
   function bit final_check();
     bit ok = 1;
+    if (held_for_apply.size() > 0) begin
+      tb_report::error($sformatf("%0d requests still wait for an apply", held_for_apply.size()));
+      ok = 0;
+    end
     foreach (lines[l]) if (!lines[l].final_check()) ok = 0;
     return ok;
   endfunction

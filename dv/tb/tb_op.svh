@@ -14,6 +14,8 @@ class tb_op;
   bit                    sent;
   bit                    responded;
   bit                    overdue;
+  bit                    held_for_apply;
+  fau_mode_e             mode;
   fau_status_e           rsp_status;
   bit            [127:0] rsp_data;
 
