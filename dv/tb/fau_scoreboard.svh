@@ -1,6 +1,8 @@
 class fau_scoreboard;
   // a PASSTHRU line must start to leave within this many cycles of its last answer
   localparam longint RELEASE_LIMIT = 1000;
+  // a write answered this long before the earliest time-out of its waiter has won the race
+  localparam longint RACE_MARGIN = 64;
 
   tb_config                      cfg;
   line_model                     lines         [     line_t];
@@ -12,6 +14,9 @@ class fau_scoreboard;
   longint                        last_accept   [     line_t];
   longint                        last_leaving  [     line_t];
   longint                        release_due   [     line_t];
+  tb_op                          waiters       [     line_t] [$];
+  tb_op                          readers       [     line_t] [$];
+  longint                        out_first     [     line_t] [$];
 
   function new(tb_config cfg);
     this.cfg = cfg;
@@ -121,6 +126,104 @@ class fau_scoreboard;
     o.mode = region >= 0 ? regions[region].mode : MODE_OWNED;
     o.line_op = o.expected == ST_OK && o.opcode() <= OP_WAITNE;
     if (o.line_op) get(o.line).add_op(o);
+    if (o.line_op && o.is_waitne()) waiters[o.line].push_back(o);
+  endfunction
+
+  // first beat of the first line-out that the waiter can have parked before
+  function longint parked_until(tb_op waiter);
+    if (out_first.exists(waiter.line)) begin
+      foreach (out_first[waiter.line][i])
+      if (out_first[waiter.line][i] > waiter.send_cycle) return out_first[waiter.line][i];
+    end
+    return 64'h7fff_ffff_ffff_ffff;
+  endfunction
+
+  // a write answered from this cycle on may have raced the waiter's time-out
+  function longint race_from(tb_op waiter);
+    longint timeout = longint'(waiter.flit.hdr.aux[TIMEOUT_W-1:0]);
+    if (waiter.rsp_status != ST_TIMEOUT || timeout == 0) return 64'h7fff_ffff_ffff_ffff;
+    return waiter.send_cycle + timeout - RACE_MARGIN;
+  endfunction
+
+  function bit [127:0] waiter_bytes(tb_op waiter, tb_op o, bit [127:0] value);
+    return (value >> (8 * (waiter.offset - o.offset))) & size_mask(waiter.flit.hdr.size);
+  endfunction
+
+  // An operation accepted after a waiter takes effect after it, so if it was answered before
+  // the line left it found the waiter parked. A word it saw or left differing must have woken
+  // the waiter.
+  function bit saw_change(tb_op waiter, tb_op o);
+    bit [127:0] value_a = waiter.flit.payload[127:0] & size_mask(waiter.flit.hdr.size);
+    bit [127:0] after;
+    if (o.send_cycle <= waiter.send_cycle) return 0;
+    if (o.rsp_cycle >= parked_until(waiter) || o.rsp_cycle >= race_from(waiter)) return 0;
+    if (o.offset > waiter.offset || o.offset + o.nbytes < waiter.offset + waiter.nbytes) return 0;
+    if (waiter_bytes(waiter, o, o.rsp_data) != value_a) return 1;
+    if (o.is_waitne()) return 0;
+    after = amo_result(o.opcode(), o.flit.hdr.size, o.rsp_data, o.flit.payload);
+    return waiter_bytes(waiter, o, after) != value_a;
+  endfunction
+
+  function void missed_wake(tb_op waiter, tb_op o);
+    tb_report::error($sformatf(
+                     "%s: answered %0d, but %s was accepted after it and answered %h before the line left",
+                     waiter.describe(),
+                     waiter.rsp_status,
+                     o.describe(),
+                     o.rsp_data
+                     ));
+  endfunction
+
+  // waiters answered RECHECK or TIMEOUT against the answers that read their word
+  function void check_parked(tb_op o);
+    bit reader = o.rsp_status == ST_OK && !o.flit.hdr.nr;
+    bit parked = o.is_waitne() && o.rsp_status inside {ST_RECHECK, ST_TIMEOUT};
+    bit after_waiter = 0;
+    bit flagged = 0;
+    tb_op kept[$];
+
+    if (parked && readers.exists(o.line)) begin
+      foreach (readers[o.line][i]) begin
+        if (!flagged && saw_change(o, readers[o.line][i])) begin
+          missed_wake(o, readers[o.line][i]);
+          flagged = 1;
+        end
+      end
+    end
+
+    foreach (waiters[o.line][i]) begin
+      tb_op waiter = waiters[o.line][i];
+      if (waiter.responded) begin
+        if (!(waiter.rsp_status inside {ST_RECHECK, ST_TIMEOUT}) || (waiter == o && flagged))
+          continue;
+        if (reader && saw_change(waiter, o)) begin
+          missed_wake(waiter, o);
+          continue;
+        end
+        // no later answer can meet it
+        if (parked_until(waiter) < tb_report::cycle || race_from(waiter) <= tb_report::cycle)
+          continue;
+      end
+      if (waiter.send_cycle < o.send_cycle) after_waiter = 1;
+      kept.push_back(waiter);
+    end
+    waiters[o.line] = kept;
+    if (kept.size() == 0) readers.delete(o.line);
+    else if (reader && after_waiter) readers[o.line].push_back(o);
+  endfunction
+
+  function void check_waitne(tb_op o);
+    longint timeout = longint'(o.flit.hdr.aux[TIMEOUT_W-1:0]);
+    if (o.rsp_status != ST_TIMEOUT) return;
+    if (timeout == 0)
+      tb_report::error($sformatf("%s: time-out without a time-out set", o.describe()));
+    else if (o.rsp_cycle - o.send_cycle < timeout)
+      tb_report::error($sformatf(
+                       "%s: time-out %0d cycles after acceptance, before its %0d",
+                       o.describe(),
+                       o.rsp_cycle - o.send_cycle,
+                       timeout
+                       ));
   endfunction
 
   function void response(tb_op o);
@@ -145,6 +248,8 @@ class fau_scoreboard;
     end else if (o.opcode() <= OP_WAITNE && (o.rsp_data & ~size_mask(o.flit.hdr.size)) != 0) begin
       tb_report::error($sformatf("%s: data %h wider than the operand", o.describe(), o.rsp_data));
     end
+    if (o.opcode() == OP_WAITNE) check_waitne(o);
+    if (o.line_op) check_parked(o);
     if (o.line_op) get(o.line).response(o);
     if (o.line_op) expect_release(o);
   endfunction
@@ -178,6 +283,7 @@ class fau_scoreboard;
   endfunction
 
   function void line_out(line_t line, line_data_t data, longint first, longint last);
+    out_first[line].push_back(first);
     get(line).line_out(data, first, last);
   endfunction
 
@@ -193,6 +299,9 @@ class fau_scoreboard;
     last_accept.delete();
     last_leaving.delete();
     release_due.delete();
+    waiters.delete();
+    readers.delete();
+    out_first.delete();
   endfunction
 
   function bit final_check();
