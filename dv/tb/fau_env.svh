@@ -236,7 +236,10 @@ class fau_env;
       return;
     end
 
-    foreach (fabric_queue[i]) if (fabric_queue[i].size() > 0) candidates.push_back(i);
+    foreach (fabric_queue[i]) begin
+      if (fabric_queue[i].size() > 0 && fabric_queue[i][0].not_before <= tb_report::cycle)
+        candidates.push_back(i);
+    end
     if (req_credits > 0 && candidates.size() > 0 && $urandom_range(99) < cfg.req_rate_pct) begin
       tb_op o = fabric_queue[candidates[$urandom_range(candidates.size()-1)]].pop_front();
       vif.fab_fau_req_flit = o.flit;

@@ -2451,6 +2451,120 @@ class fau_tests;
     env.drain();
   endtask
 
+  // align with the testbench's cycle count, which advances at the falling edge
+  task wait_cycle(longint cycle);
+    #1;
+    while (tb_report::cycle < cycle) begin
+      @(negedge env.vif.clk);
+      #1;
+    end
+  endtask
+
+  function void issue_at(tb_op o, longint cycle);
+    o.not_before = cycle;
+    env.issue(o);
+  endfunction
+
+  function void expect_sent(tb_op o, longint cycle, string what);
+    if (!o.sent || o.send_cycle != cycle)
+      tb_report::error(
+          $sformatf("%s: accepted in cycle %0d, wanted %0d", what, o.sent ? o.send_cycle : -1, cycle
+          ));
+  endfunction
+
+  // The waiter parks, then two writes 1 to 10 cycles apart change its word and restore it. The
+  // last kind gives the waiter a time-out, which must not win over the first write.
+  task write_undo_round(int kind, int gap, inout int missed);
+    string kinds[5] = '{"XOR.D", "ADD.D.NR", "SWAP.D", "XOR.W", "XOR.D with a time-out"};
+    bit [47:0] addr = {owned_line(7600 + kind), kind == 3 ? 6'd20 : 6'd0};
+    fau_size_e size = kind == 3 ? SZ_W : SZ_D;
+    string what = $sformatf("%s, second write %0d cycles after the first", kinds[kind], gap + 1);
+    int timeout = kind == 4 ? 150 : 0;
+    int limit = kind == 4 ? 800 : 200;
+    tb_op probe = env.make(1, OP_ADD, size, addr, 0);
+    tb_op waiter;
+    tb_op writes[2];
+    bit [127:0] value;
+    bit [127:0] away;
+    longint at;
+    longint deadline;
+
+    send_wait(probe);
+    wait_held(addr[47:6]);
+    value  = probe.rsp_data;
+    waiter = env.make(2, OP_WAITNE, size, addr, value, 0, 0, 32'(timeout));
+    env.issue(waiter);
+    while (!waiter.sent) env.cycles(1);
+    env.cycles(30);
+    if (waiter.responded)
+      tb_report::error(
+          $sformatf("%s: WAITNE on an equal word answered %0d at once", what, waiter.rsp_status));
+
+    case (kind)
+      0, 4: begin
+        writes[0] = env.make(3, OP_XOR, SZ_D, addr, 1);
+        writes[1] = env.make(4, OP_XOR, SZ_D, addr, 1);
+      end
+      1: begin
+        writes[0] = env.make(3, OP_ADD, SZ_D, addr, 1, 0, 1);
+        writes[1] = env.make(4, OP_ADD, SZ_D, addr, size_mask(SZ_D), 0, 1);
+      end
+      2: begin
+        away = value ^ ({64'd0, rand64()} | 128'd1);
+        writes[0] = env.make(3, OP_SWAP, SZ_D, addr, away);
+        writes[1] = env.make(4, OP_SWAP, SZ_D, addr, value);
+      end
+      default: begin
+        writes[0] = env.make(3, OP_XOR, SZ_W, addr, 1);
+        writes[1] = env.make(4, OP_XOR, SZ_W, addr, 1);
+      end
+    endcase
+    wait_cycle(tb_report::cycle);
+    at = tb_report::cycle + 2;
+    issue_at(writes[0], at);
+    issue_at(writes[1], at + 1 + gap);
+    wait_answer(writes[0]);
+    wait_answer(writes[1]);
+    expect_sent(writes[0], at, {what, ", first write"});
+    expect_sent(writes[1], at + 1 + gap, {what, ", second write"});
+
+    deadline = tb_report::cycle + longint'(limit);
+    while (!waiter.responded && tb_report::cycle < deadline) env.cycles(1);
+    if (!waiter.responded) begin
+      missed++;
+      tb_report::error($sformatf(
+                       "%s: WAITNE unanswered %0d cycles after a write changed its word %h and another restored it",
+                       what,
+                       limit,
+                       value
+                       ));
+      // a third write that leaves the word changed wakes it, so that the rounds go on
+      send_wait(env.make(3, OP_XOR, size, addr, 2));
+      wait_answer(waiter);
+    end
+    if (waiter.responded && (waiter.rsp_status != ST_OK || waiter.rsp_data == value)) begin
+      missed++;
+      tb_report::error($sformatf(
+                       "%s: WAITNE answered %0d data %h, expected OK with a word other than %h",
+                       what,
+                       waiter.rsp_status,
+                       waiter.rsp_data,
+                       value
+                       ));
+    end
+  endtask
+
+  task waitne_write_undo();
+    int missed = 0;
+    start();
+    for (int kind = 0; kind < 5; kind++) begin
+      for (int gap = 0; gap < 10; gap++) write_undo_round(kind, gap, missed);
+    end
+    tb_report::info($sformatf("%0d of 50 waiters missed a change that a second write undid", missed
+                    ));
+    env.drain();
+  endtask
+
   task run(string name);
     case (name)
       "directed_amoadd":           directed_amoadd();
@@ -2503,6 +2617,7 @@ class fau_tests;
       "clean_merge_snoop":         clean_merge_snoop();
       "late_no_effect_answer":     late_no_effect_answer();
       "snoop_evicting_no_tracker": snoop_evicting_no_tracker();
+      "waitne_write_undo":         waitne_write_undo();
       default:                     tb_report::error($sformatf("unknown test %s", name));
     endcase
   endtask

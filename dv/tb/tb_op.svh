@@ -8,6 +8,7 @@ class tb_op;
   fau_status_e           expected;
   bit                    line_op;
   longint                issue_cycle;
+  longint                not_before;
   longint                send_cycle;
   longint                rsp_cycle;
   bit                    issued;
