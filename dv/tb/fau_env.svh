@@ -27,6 +27,7 @@ class fau_env;
   bit               paused;
   bit               hung;
   tb_op             accepted_now;
+  longint           apply_write_cycle                      = -1;
 
   fau_region_t      shadow              [NUM_REGIONS];
 
@@ -276,6 +277,7 @@ class fau_env;
     if (!(vif.apb_fau_psel && vif.apb_fau_penable && vif.fau_apb_pready) || vif.fau_apb_pslverr)
       return;
     if (vif.apb_fau_pwrite) begin
+      if (vif.apb_fau_paddr == 12'h008) apply_write_cycle = tb_report::cycle;
       scoreboard.register_write(vif.apb_fau_paddr, vif.apb_fau_pwdata);
     end else begin
       scoreboard.register_read(vif.apb_fau_paddr, vif.fau_apb_prdata);
@@ -461,9 +463,13 @@ class fau_env;
   endtask
 
   task apply(bit [15:0] mask);
+    write_reg(12'h008, {16'd0, mask});
+    wait_apply();
+  endtask
+
+  task wait_apply();
     bit [31:0] pending;
     int polls = 0;
-    write_reg(12'h008, {16'd0, mask});
     do begin
       read_reg(12'h008, pending);
       if (++polls > 2000) begin

@@ -2565,6 +2565,88 @@ class fau_tests;
     env.drain();
   endtask
 
+  function bit line_left(line_t line, int outs);
+    return count_of(env.home.line_out_count, line) != outs;
+  endfunction
+
+  // A request to region 2 is accepted 1 to 4 cycles before the APPLY write that disables the
+  // region or changes its mode, then random traffic meets applies.
+  task accepted_before_apply();
+    string kinds[3] = '{"disable", "OWNED to PASSTHRU", "PASSTHRU to OWNED"};
+    bit [47:0] base = 48'h0000_9500_0000;
+    bit [47:0] limit = base + 48'hffff;
+    fau_mode_e first_mode[3] = '{MODE_OWNED, MODE_OWNED, MODE_PASSTHRU};
+    traffic_profile p = new();
+    start();
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int offset = 1; offset <= 4; offset++) begin
+        line_t line = line_t'(base >> 6) + line_t'(8 * kind + offset);
+        string what = $sformatf("%s, APPLY %0d cycles after acceptance", kinds[kind], offset);
+        tb_op add = env.make(1, OP_ADD, SZ_D, {line, 6'd8}, {64'd0, rand64()});
+        longint at;
+        int outs = count_of(env.home.line_out_count, line);
+        longint deadline;
+
+        env.set_region(2, base, limit, first_mode[kind]);
+        env.apply(16'h0004);
+        case (kind)
+          0: env.set_region(2, base, limit, MODE_OWNED, 0);
+          1: env.set_region(2, base, limit, MODE_PASSTHRU);
+          default: env.set_region(2, base, limit, MODE_OWNED);
+        endcase
+
+        wait_cycle(tb_report::cycle);
+        at = tb_report::cycle + 4;
+        issue_at(add, at);
+        wait_cycle(at + offset - 2);
+        env.write_reg(12'h008, 32'h4);
+        expect_sent(add, at, what);
+        if (env.apply_write_cycle != at + offset)
+          tb_report::error(
+              $sformatf(
+              "%s: APPLY written in cycle %0d, wanted %0d", what, env.apply_write_cycle, at + offset
+              ));
+        env.wait_apply();
+        wait_answer(add);
+        if (add.rsp_status != ST_OK)
+          tb_report::error(
+              $sformatf(
+              "%s: answered %0d under the table it was accepted with", what, add.rsp_status));
+
+        // the line stays in OWNED and leaves in PASSTHRU
+        if (kind == 1) begin
+          env.cycles(200);
+          if (line_left(line, outs) || !held(line))
+            tb_report::error($sformatf("%s: OWNED line %h left the unit", what, line));
+        end else if (kind == 2) begin
+          deadline = tb_report::cycle + 1000;
+          while (!line_left(line, outs) && tb_report::cycle < deadline) env.cycles(1);
+          if (!line_left(line, outs))
+            tb_report::error($sformatf("%s: PASSTHRU line %h never released", what, line));
+        end
+      end
+    end
+    read_reg_expect(12'h018, 32'h0, "LOG_COUNT after the directed rounds");
+
+    for (int i = 0; i < 16; i++) p.lines.push_back(line_t'(base >> 6) + line_t'(64 + 3 * i));
+    p.opcodes = 16'h03ff;
+    p.nr_pct  = 20;
+    env.set_region(2, base, limit, MODE_OWNED);
+    env.apply(16'h0004);
+    env.add_requesters(8, 150, 4, p, 20);
+    for (int k = 0; k < 6; k++) begin
+      env.cycles(150 + $urandom_range(100));
+      case (k % 3)
+        0: env.set_region(2, base, limit, MODE_OWNED, 0);
+        1: env.set_region(2, base, limit, MODE_PASSTHRU);
+        default: env.set_region(2, base, limit, MODE_OWNED);
+      endcase
+      env.apply(16'h0004);
+    end
+    env.wait_traffic();
+    env.drain();
+  endtask
+
   task run(string name);
     case (name)
       "directed_amoadd":           directed_amoadd();
@@ -2618,6 +2700,7 @@ class fau_tests;
       "late_no_effect_answer":     late_no_effect_answer();
       "snoop_evicting_no_tracker": snoop_evicting_no_tracker();
       "waitne_write_undo":         waitne_write_undo();
+      "accepted_before_apply":     accepted_before_apply();
       default:                     tb_report::error($sformatf("unknown test %s", name));
     endcase
   endtask
