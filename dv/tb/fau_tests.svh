@@ -2647,6 +2647,49 @@ class fau_tests;
     env.drain();
   endtask
 
+  // fill beats that belong to no ReadOwn, logged with the tracker in tag bits 5:0 and the
+  // beat in tag bit 6
+  task log_fill_tracker_tag();
+    fau_fill_t beats[2];
+    longint deadline;
+    start();
+    env.cycles(100);
+    read_reg_expect(12'h018, 32'h0, "LOG_COUNT before the stray beats");
+    beats[0].trk  = TRK_W'(NUM_TRACKERS - 1);
+    beats[0].beat = 1'b1;
+    beats[0].data = {rand64(), rand64(), rand64(), rand64()};
+    beats[1].trk  = TRK_W'(NUM_TRACKERS - 2);
+    beats[1].beat = 1'b0;
+    beats[1].data = {rand64(), rand64(), rand64(), rand64()};
+    foreach (beats[i]) begin
+      if (env.home.trk_line.exists(int'(beats[i].trk)))
+        tb_report::error($sformatf("tracker %0d has a ReadOwn outstanding", beats[i].trk));
+      env.home.stray_beats.push_back(beats[i]);
+    end
+    deadline = tb_report::cycle + 200;
+    while (env.home.stray_taken < 2 && tb_report::cycle < deadline) env.cycles(1);
+    if (env.home.stray_taken < 2)
+      tb_report::error($sformatf("only %0d stray fill beats taken", env.home.stray_taken));
+    env.cycles(20);
+
+    read_reg_expect(12'h018, 32'h2, "LOG_COUNT after two stray fill beats");
+    foreach (beats[i]) begin
+      bit [7:0] tag = {1'b0, beats[i].beat, 6'(beats[i].trk)};
+      bit [31:0] info = {tag, 8'd0, 6'd0, 2'd0, 4'd0, 4'(ST_LOG_FILL)};
+      string what = $sformatf("tracker %0d beat %0d", beats[i].trk, beats[i].beat);
+      read_reg_expect(12'h020, info, {"LOG_INFO of ", what});
+      read_reg_expect(12'h024, 32'h0, {"LOG_ADDR_LO of ", what});
+      read_reg_expect(12'h028, 32'h0, {"LOG_ADDR_HI of ", what});
+      env.write_reg(12'h01c, 32'h1);
+    end
+    read_reg_expect(12'h018, 32'h0, "LOG_COUNT after popping");
+
+    // the unit goes on
+    for (int i = 0; i < 4; i++)
+      send_wait(env.make(i, OP_ADD, SZ_D, {owned_line(7700 + i), 6'd0}, 1));
+    env.drain();
+  endtask
+
   task run(string name);
     case (name)
       "directed_amoadd":           directed_amoadd();
@@ -2701,6 +2744,7 @@ class fau_tests;
       "snoop_evicting_no_tracker": snoop_evicting_no_tracker();
       "waitne_write_undo":         waitne_write_undo();
       "accepted_before_apply":     accepted_before_apply();
+      "log_fill_tracker_tag":      log_fill_tracker_tag();
       default:                     tb_report::error($sformatf("unknown test %s", name));
     endcase
   endtask

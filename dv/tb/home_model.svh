@@ -24,6 +24,11 @@ class home_model;
   bit                       fill_beat;
   line_data_t               fill_line_data;
 
+  // beats that belong to no fill, sent between fills by directed tests
+  fau_fill_t                stray_beats            [     $];
+  bit                       stray_active;
+  longint                   stray_taken;
+
   bit                       wb_active;
   line_t                    wb_line;
   bit                       wb_dirty;
@@ -123,6 +128,8 @@ class home_model;
     fills.delete();
     trk_line.delete();
     fill_active = 0;
+    stray_beats.delete();
+    stray_active = 0;
     wb_active = 0;
     snp_pending = 0;
     snp_out = 0;
@@ -160,7 +167,9 @@ class home_model;
   endfunction
 
   function bit busy();
-    if (fill_active || fills.size() > 0 || wb_active || snp_pending || snp_out) return 1;
+    if (fill_active || fills.size() > 0 || stray_beats.size() > 0 || wb_active || snp_pending
+        || snp_out)
+      return 1;
     foreach (lines[l]) if (lines[l].state == GRANTED || lines[l].acks_owed > 0) return 1;
     return 0;
   endfunction
@@ -274,8 +283,10 @@ class home_model;
     vif.home_fau_wb_ready = wb_stall == 0 && !wb_hold;
     vif.home_fau_snprsp_ready = snprsp_stall == 0 && !snprsp_hold;
 
+    stray_active = !fill_active && !fill_hold && stray_beats.size() > 0;
+
     // fill delivery, one fill at a time
-    if (!fill_active && !fill_hold) begin
+    if (!fill_active && !fill_hold && !stray_active) begin
       int pick = -1;
       // no grant while a snoop of the line is unanswered
       foreach (fills[i]) begin
@@ -309,6 +320,9 @@ class home_model;
       f.beat = fill_beat;
       f.data = fill_beat ? fill_line_data[511:256] : fill_line_data[255:0];
       vif.home_fau_fill = f;
+      vif.home_fau_fill_valid = 1;
+    end else if (stray_active) begin
+      vif.home_fau_fill = stray_beats[0];
       vif.home_fau_fill_valid = 1;
     end else begin
       vif.home_fau_fill_valid = 0;
@@ -365,6 +379,11 @@ class home_model;
       if (h.state == HOME) schedule_fill(h, int'(r.trk));
       else h.req_parked = 1;
       check_line(h);
+    end
+
+    if (stray_active && vif.home_fau_fill_valid && vif.fau_home_fill_ready) begin
+      void'(stray_beats.pop_front());
+      stray_taken++;
     end
 
     if (fill_active && vif.home_fau_fill_valid && vif.fau_home_fill_ready) begin
