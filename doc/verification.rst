@@ -57,10 +57,19 @@ home                    memory of 64-byte lines, fills after a configurable
                         its own schedule for a second caching agent that may
                         then write the line, backpressure within the
                         specification's bounds, protocol invariants checked
-                        after every change
+                        after every change, and fill beats of no ReadOwn on
+                        a directed test's request
 APB driver              register accesses, checks the two-cycle completion
 scoreboard              exactly one response per request, status per the
-                        check order, a per-request watchdog of 20,000 cycles
+                        check order against the region table that was active
+                        when the request was accepted or, from an APPLY write
+                        on, the table that the apply makes active, no RECHECK
+                        or TIMEOUT for a waiter whose word a later operation
+                        saw changed while it was parked (a change answered
+                        less than 64 cycles before the earliest time-out may
+                        race it), a PASSTHRU line leaving within 1,000 cycles
+                        of its last answer, a per-request watchdog of 20,000
+                        cycles
 ======================  =======================================================
 
 Tests
@@ -127,6 +136,16 @@ late_no_effect_answer       a woken waiter that read the word before a later add
 snoop_evicting_no_tracker   snoop of a victim whose write-back the home holds
                             while every tracker waits for a held fill, answered
                             miss within 24 cycles
+waitne_write_undo           a parked waiter whose word a second write restores
+                            1 to 10 cycles after the first changed it (XOR,
+                            merged adds, SWAP, WAITNE.W and a time-out),
+                            answered OK
+accepted_before_apply       a request accepted 1 to 4 cycles before the APPLY
+                            write that disables its region or changes its mode,
+                            answered, kept or released as the old table says,
+                            then random traffic across applies
+log_fill_tracker_tag        fill beats of no ReadOwn, logged with the tracker in
+                            tag bits 5:0 and the beat in bit 6
 ==========================  ===================================================
 
 The other tests of ``top.list`` are directed tests of the design review's
