@@ -27,6 +27,7 @@ class fau_env;
   bit               paused;
   bit               hung;
   tb_op             accepted_now;
+  line_t            snooped[int];
   longint           apply_write_cycle                      = -1;
 
   fau_region_t      shadow              [NUM_REGIONS];
@@ -285,8 +286,12 @@ class fau_env;
   endfunction
 
   function void monitor_lines();
+    fau_snp_t    snoop = vif.home_fau_snp;
+    fau_snprsp_t answer = vif.fau_home_snprsp;
+    if (vif.home_fau_snp_valid && vif.fau_home_snp_ready) snooped[int'(snoop.id)] = snoop.line;
     if (vif.fau_home_wb_valid) scoreboard.leaving(vif.fau_home_wb.line);
-    if (vif.fau_home_snprsp_valid && vif.fau_home_snprsp.hit) scoreboard.leaving(home.snp_line);
+    if (vif.fau_home_snprsp_valid && answer.hit && snooped.exists(int'(answer.id)))
+      scoreboard.leaving(snooped[int'(answer.id)]);
   endfunction
 
   function void sample ();
