@@ -2451,6 +2451,245 @@ class fau_tests;
     env.drain();
   endtask
 
+  // align with the testbench's cycle count, which advances at the falling edge
+  task wait_cycle(longint cycle);
+    #1;
+    while (tb_report::cycle < cycle) begin
+      @(negedge env.vif.clk);
+      #1;
+    end
+  endtask
+
+  function void issue_at(tb_op o, longint cycle);
+    o.not_before = cycle;
+    env.issue(o);
+  endfunction
+
+  function void expect_sent(tb_op o, longint cycle, string what);
+    if (!o.sent || o.send_cycle != cycle)
+      tb_report::error(
+          $sformatf("%s: accepted in cycle %0d, wanted %0d", what, o.sent ? o.send_cycle : -1, cycle
+          ));
+  endfunction
+
+  // The waiter parks, then two writes 1 to 10 cycles apart change its word and restore it. The
+  // last kind gives the waiter a time-out, which must not win over the first write.
+  task write_undo_round(int kind, int gap, inout int missed);
+    string kinds[5] = '{"XOR.D", "ADD.D.NR", "SWAP.D", "XOR.W", "XOR.D with a time-out"};
+    bit [47:0] addr = {owned_line(7600 + kind), kind == 3 ? 6'd20 : 6'd0};
+    fau_size_e size = kind == 3 ? SZ_W : SZ_D;
+    string what = $sformatf("%s, second write %0d cycles after the first", kinds[kind], gap + 1);
+    int timeout = kind == 4 ? 150 : 0;
+    int limit = kind == 4 ? 800 : 200;
+    tb_op probe = env.make(1, OP_ADD, size, addr, 0);
+    tb_op waiter;
+    tb_op writes[2];
+    bit [127:0] value;
+    bit [127:0] away;
+    longint at;
+    longint deadline;
+
+    send_wait(probe);
+    wait_held(addr[47:6]);
+    value  = probe.rsp_data;
+    waiter = env.make(2, OP_WAITNE, size, addr, value, 0, 0, 32'(timeout));
+    env.issue(waiter);
+    while (!waiter.sent) env.cycles(1);
+    env.cycles(30);
+    if (waiter.responded)
+      tb_report::error(
+          $sformatf("%s: WAITNE on an equal word answered %0d at once", what, waiter.rsp_status));
+
+    case (kind)
+      0, 4: begin
+        writes[0] = env.make(3, OP_XOR, SZ_D, addr, 1);
+        writes[1] = env.make(4, OP_XOR, SZ_D, addr, 1);
+      end
+      1: begin
+        writes[0] = env.make(3, OP_ADD, SZ_D, addr, 1, 0, 1);
+        writes[1] = env.make(4, OP_ADD, SZ_D, addr, size_mask(SZ_D), 0, 1);
+      end
+      2: begin
+        away = value ^ ({64'd0, rand64()} | 128'd1);
+        writes[0] = env.make(3, OP_SWAP, SZ_D, addr, away);
+        writes[1] = env.make(4, OP_SWAP, SZ_D, addr, value);
+      end
+      default: begin
+        writes[0] = env.make(3, OP_XOR, SZ_W, addr, 1);
+        writes[1] = env.make(4, OP_XOR, SZ_W, addr, 1);
+      end
+    endcase
+    wait_cycle(tb_report::cycle);
+    at = tb_report::cycle + 2;
+    issue_at(writes[0], at);
+    issue_at(writes[1], at + 1 + gap);
+    wait_answer(writes[0]);
+    wait_answer(writes[1]);
+    expect_sent(writes[0], at, {what, ", first write"});
+    expect_sent(writes[1], at + 1 + gap, {what, ", second write"});
+
+    deadline = tb_report::cycle + longint'(limit);
+    while (!waiter.responded && tb_report::cycle < deadline) env.cycles(1);
+    if (!waiter.responded) begin
+      missed++;
+      tb_report::error($sformatf(
+                       "%s: WAITNE unanswered %0d cycles after a write changed its word %h and another restored it",
+                       what,
+                       limit,
+                       value
+                       ));
+      // a third write that leaves the word changed wakes it, so that the rounds go on
+      send_wait(env.make(3, OP_XOR, size, addr, 2));
+      wait_answer(waiter);
+    end
+    if (waiter.responded && (waiter.rsp_status != ST_OK || waiter.rsp_data == value)) begin
+      missed++;
+      tb_report::error($sformatf(
+                       "%s: WAITNE answered %0d data %h, expected OK with a word other than %h",
+                       what,
+                       waiter.rsp_status,
+                       waiter.rsp_data,
+                       value
+                       ));
+    end
+  endtask
+
+  task waitne_write_undo();
+    int missed = 0;
+    start();
+    for (int kind = 0; kind < 5; kind++) begin
+      for (int gap = 0; gap < 10; gap++) write_undo_round(kind, gap, missed);
+    end
+    tb_report::info($sformatf("%0d of 50 waiters missed a change that a second write undid", missed
+                    ));
+    env.drain();
+  endtask
+
+  function bit line_left(line_t line, int outs);
+    return count_of(env.home.line_out_count, line) != outs;
+  endfunction
+
+  // A request to region 2 is accepted 1 to 4 cycles before the APPLY write that disables the
+  // region or changes its mode, then random traffic meets applies.
+  task accepted_before_apply();
+    string kinds[3] = '{"disable", "OWNED to PASSTHRU", "PASSTHRU to OWNED"};
+    bit [47:0] base = 48'h0000_9500_0000;
+    bit [47:0] limit = base + 48'hffff;
+    fau_mode_e first_mode[3] = '{MODE_OWNED, MODE_OWNED, MODE_PASSTHRU};
+    traffic_profile p = new();
+    start();
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int offset = 1; offset <= 4; offset++) begin
+        line_t line = line_t'(base >> 6) + line_t'(8 * kind + offset);
+        string what = $sformatf("%s, APPLY %0d cycles after acceptance", kinds[kind], offset);
+        tb_op add = env.make(1, OP_ADD, SZ_D, {line, 6'd8}, {64'd0, rand64()});
+        longint at;
+        int outs = count_of(env.home.line_out_count, line);
+        longint deadline;
+
+        env.set_region(2, base, limit, first_mode[kind]);
+        env.apply(16'h0004);
+        case (kind)
+          0: env.set_region(2, base, limit, MODE_OWNED, 0);
+          1: env.set_region(2, base, limit, MODE_PASSTHRU);
+          default: env.set_region(2, base, limit, MODE_OWNED);
+        endcase
+
+        wait_cycle(tb_report::cycle);
+        at = tb_report::cycle + 4;
+        issue_at(add, at);
+        wait_cycle(at + offset - 2);
+        env.write_reg(12'h008, 32'h4);
+        expect_sent(add, at, what);
+        if (env.apply_write_cycle != at + offset)
+          tb_report::error(
+              $sformatf(
+              "%s: APPLY written in cycle %0d, wanted %0d", what, env.apply_write_cycle, at + offset
+              ));
+        env.wait_apply();
+        wait_answer(add);
+        if (add.rsp_status != ST_OK)
+          tb_report::error(
+              $sformatf(
+              "%s: answered %0d under the table it was accepted with", what, add.rsp_status));
+
+        // the line stays in OWNED and leaves in PASSTHRU
+        if (kind == 1) begin
+          env.cycles(200);
+          if (line_left(line, outs) || !held(line))
+            tb_report::error($sformatf("%s: OWNED line %h left the unit", what, line));
+        end else if (kind == 2) begin
+          deadline = tb_report::cycle + 1000;
+          while (!line_left(line, outs) && tb_report::cycle < deadline) env.cycles(1);
+          if (!line_left(line, outs))
+            tb_report::error($sformatf("%s: PASSTHRU line %h never released", what, line));
+        end
+      end
+    end
+    read_reg_expect(12'h018, 32'h0, "LOG_COUNT after the directed rounds");
+
+    for (int i = 0; i < 16; i++) p.lines.push_back(line_t'(base >> 6) + line_t'(64 + 3 * i));
+    p.opcodes = 16'h03ff;
+    p.nr_pct  = 20;
+    env.set_region(2, base, limit, MODE_OWNED);
+    env.apply(16'h0004);
+    env.add_requesters(8, 150, 4, p, 20);
+    for (int k = 0; k < 6; k++) begin
+      env.cycles(150 + $urandom_range(100));
+      case (k % 3)
+        0: env.set_region(2, base, limit, MODE_OWNED, 0);
+        1: env.set_region(2, base, limit, MODE_PASSTHRU);
+        default: env.set_region(2, base, limit, MODE_OWNED);
+      endcase
+      env.apply(16'h0004);
+    end
+    env.wait_traffic();
+    env.drain();
+  endtask
+
+  // fill beats that belong to no ReadOwn, logged with the tracker in tag bits 5:0 and the
+  // beat in tag bit 6
+  task log_fill_tracker_tag();
+    fau_fill_t beats[2];
+    longint deadline;
+    start();
+    env.cycles(100);
+    read_reg_expect(12'h018, 32'h0, "LOG_COUNT before the stray beats");
+    beats[0].trk  = TRK_W'(NUM_TRACKERS - 1);
+    beats[0].beat = 1'b1;
+    beats[0].data = {rand64(), rand64(), rand64(), rand64()};
+    beats[1].trk  = TRK_W'(NUM_TRACKERS - 2);
+    beats[1].beat = 1'b0;
+    beats[1].data = {rand64(), rand64(), rand64(), rand64()};
+    foreach (beats[i]) begin
+      if (env.home.trk_line.exists(int'(beats[i].trk)))
+        tb_report::error($sformatf("tracker %0d has a ReadOwn outstanding", beats[i].trk));
+      env.home.stray_beats.push_back(beats[i]);
+    end
+    deadline = tb_report::cycle + 200;
+    while (env.home.stray_taken < 2 && tb_report::cycle < deadline) env.cycles(1);
+    if (env.home.stray_taken < 2)
+      tb_report::error($sformatf("only %0d stray fill beats taken", env.home.stray_taken));
+    env.cycles(20);
+
+    read_reg_expect(12'h018, 32'h2, "LOG_COUNT after two stray fill beats");
+    foreach (beats[i]) begin
+      bit [7:0] tag = {1'b0, beats[i].beat, 6'(beats[i].trk)};
+      bit [31:0] info = {tag, 8'd0, 6'd0, 2'd0, 4'd0, 4'(ST_LOG_FILL)};
+      string what = $sformatf("tracker %0d beat %0d", beats[i].trk, beats[i].beat);
+      read_reg_expect(12'h020, info, {"LOG_INFO of ", what});
+      read_reg_expect(12'h024, 32'h0, {"LOG_ADDR_LO of ", what});
+      read_reg_expect(12'h028, 32'h0, {"LOG_ADDR_HI of ", what});
+      env.write_reg(12'h01c, 32'h1);
+    end
+    read_reg_expect(12'h018, 32'h0, "LOG_COUNT after popping");
+
+    // the unit goes on
+    for (int i = 0; i < 4; i++)
+      send_wait(env.make(i, OP_ADD, SZ_D, {owned_line(7700 + i), 6'd0}, 1));
+    env.drain();
+  endtask
+
   task run(string name);
     case (name)
       "directed_amoadd":           directed_amoadd();
@@ -2503,6 +2742,9 @@ class fau_tests;
       "clean_merge_snoop":         clean_merge_snoop();
       "late_no_effect_answer":     late_no_effect_answer();
       "snoop_evicting_no_tracker": snoop_evicting_no_tracker();
+      "waitne_write_undo":         waitne_write_undo();
+      "accepted_before_apply":     accepted_before_apply();
+      "log_fill_tracker_tag":      log_fill_tracker_tag();
       default:                     tb_report::error($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -8,12 +8,15 @@ class tb_op;
   fau_status_e           expected;
   bit                    line_op;
   longint                issue_cycle;
+  longint                not_before;
   longint                send_cycle;
   longint                rsp_cycle;
   bit                    issued;
   bit                    sent;
   bit                    responded;
   bit                    overdue;
+  bit                    held_for_apply;
+  fau_mode_e             mode;
   fau_status_e           rsp_status;
   bit            [127:0] rsp_data;
 
