@@ -8,9 +8,11 @@ module fau_reset_sync #(
 
   logic [STAGES-1:0] sync_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sync_q <= '0;
-    else sync_q <= {sync_q[STAGES-2:0], 1'b1};
+  // Both edges of rst_n pass the stages, and these flops have no reset of their own. The block
+  // then enters reset just after a rising edge of clk, like any other change of its outputs,
+  // and clk must run while rst_n is asserted.
+  always_ff @(posedge clk) begin
+    sync_q <= {sync_q[STAGES-2:0], rst_n};
   end
 
   assign rst_sync_n = sync_q[STAGES-1];

@@ -224,8 +224,8 @@ input_delay 1100 [ports input {data_mem_beat_ready data_snoop_beat_ready}]
 output_delay 1000 [ports output {mem_table_read_done*}]
 input_delay 1600 [ports input {mem_table_read_done*}]
 
-# At the top of a block rst_n is asserted asynchronously and reaches only the flops of the
-# reset synchronizer, which are there to take it at any time. In a unit run rst_n is the
+# At the top of a block rst_n falls and rises asynchronously and reaches only the first flop of
+# the reset synchronizer, which is there to take it at any time. In a unit run rst_n is the
 # synchronized reset, driven by the synchronizer's last flop, so it keeps the port delays above
 # and the recovery and removal checks of every flop that it resets.
 if { [info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) in {fau_top fau_home_top} } {

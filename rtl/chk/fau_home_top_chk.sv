@@ -335,9 +335,9 @@ module fau_home_top_chk
   // disable iff samples rst_n, which lint reports as a synchronous use of the reset
   // verilator lint_off SYNCASYNCNET
 
-  // reset and home_ready
+  // reset and home_ready, which falls at the second rising edge after rst_n
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !home_ready);
+  assert property (@(posedge clk) !rst_n |-> ##2 !home_ready);
 
   a_ready_after_release :
   assert property (@(posedge clk) disable iff (!rst_n)
