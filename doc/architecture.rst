@@ -9,9 +9,9 @@ owns. The ownership agent obtains lines from the home node and the owned-line
 store keeps them. Barriers and parked waiters live in the synchronization unit
 and hold no request buffer entry.
 
-The whole block runs on one clock (``clk``) with one active-low asynchronous
-reset (``rst_n``), released through ``fau_reset_sync`` in ``fau_ready_ctrl``.
-Every unit receives the synchronized reset.
+The whole block runs on one clock (``clk``) with one active-low reset
+(``rst_n``), which ``fau_reset_sync`` in ``fau_ready_ctrl`` synchronizes on
+both edges. Every unit receives the synchronized reset.
 
 Sizes
 -----
@@ -172,10 +172,14 @@ answered within its 512-cycle window.
 Clocking and reset
 ------------------
 
-The block has one clock. ``rst_n`` resets every flop asynchronously and is
-released through a two-flop synchronizer. ``fau_ready`` rises 16 cycles after
-the synchronized release. RAM contents are never reset and nothing reads a
-RAM word before writing it.
+The block has one clock. ``rst_n`` reaches only the first of the two flops of
+``fau_reset_sync``, which have no reset and pass both its fall and its rise.
+The second flop's output resets every other flop asynchronously, so the block
+enters reset just after the second rising edge of ``clk`` after ``rst_n``
+falls, and the reset reaches every output just after that edge. Because the
+synchronizer has no reset of its own, the clock must run while ``rst_n`` is
+low. ``fau_ready`` rises 16 cycles after the synchronized release. RAM
+contents are never reset and nothing reads a RAM word before writing it.
 
 Unit boundaries
 ---------------

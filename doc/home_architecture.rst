@@ -463,6 +463,19 @@ through ingress and the memory interface late in the cycle. The enable and a
 clear are applied as an event enters its flop, so they act on the event's own
 cycle.
 
+Clocking and reset
+------------------
+
+The home has one clock. ``fau_home_ready_ctrl`` takes ``rst_n`` through the
+same two-flop ``fau_reset_sync`` as the FAU, on its fall and on its rise, and
+the synchronized reset resets every other flop asynchronously. The home enters
+reset just after the second rising edge of ``clk`` after ``rst_n`` falls, and
+the reset reaches every output just after that edge. The agents, the memory
+and the APB bridge therefore see the reset as they see any change of a flop
+output. ``home_ready`` rises 134 cycles after the synchronized release, a
+delay that covers the clearing of the snoop filter. The clock must run while
+``rst_n`` is low.
+
 Miss latency
 ------------
 

@@ -12,14 +12,17 @@ encodings are those of ``rtl/fau_home_pkg.sv``.
 Ports
 -----
 
-All ports are synchronous to ``clk``. ``rst_n`` is asserted asynchronously and
-released synchronously inside the block.
+All ports are synchronous to ``clk`` except ``rst_n``, which can fall and rise
+at any time. The home takes it through its reset synchronizer, so that its
+outputs change only just after a rising edge of ``clk`` when it enters reset
+(see Reset).
 
 ===========================  =====  ==================================================
 Port                         Dir    Meaning
 ===========================  =====  ==================================================
 ``clk``                      in     clock, 400 MHz
-``rst_n``                    in     active-low reset
+``rst_n``                    in     active-low reset, low for at least two rising
+                                    edges of ``clk``
 ``agent_home_req_valid``     in     request valid
 ``agent_home_req``           in     request (``home_req_t``)
 ``home_agent_req_ready``     out    home accepts a request
@@ -54,7 +57,10 @@ Port                         Dir    Meaning
 ``apb_home_*``               in     APB4 requester signals (12-bit address)
 ``home_apb_*``               out    APB4 completer signals
 ``home_soc_irq``             out    interrupt, level, high while enabled and pending
-``home_ready``               out    home is out of reset and accepts transfers
+``home_ready``               out    home is out of reset and accepts transfers.
+                                    Falls just after the second rising edge of
+                                    ``clk`` after ``rst_n`` falls and rises just
+                                    after the 136th after its release
 ===========================  =====  ==================================================
 
 A line is 64 bytes and is named by its 42-bit line address. Beat 0 carries
@@ -325,18 +331,38 @@ Home reset
 
 A reset of the home discards every request, transaction, buffered line and
 snoop filter entry. Every agent and the memory must be reset with it, because
-the home no longer knows what they hold. ``home_ready`` is low while ``rst_n``
-is asserted and for 136 cycles after its release, during which the snoop
-filter is cleared. While it is low the home accepts nothing on any channel,
-sends nothing, and holds ``home_apb_pready`` low. When it rises the first
-request can be accepted in that cycle.
+the home no longer knows what they hold. ``rst_n`` passes two flops of the
+reset synchronizer, both when it falls and when it rises, and the last of them
+resets every other flop of the home. The home therefore enters reset just
+after the second rising edge of ``clk`` after ``rst_n`` falls. ``home_ready``
+falls there, together with every valid and ready output. Until then the home
+works as usual, and the transfers of those cycles, the second edge included,
+complete on the partner's side as in any other cycle. What the home took in
+them is discarded with everything else it holds. A fall of ``rst_n`` within
+the setup and hold window of a rising edge can be taken one edge later, and
+the home then enters reset one cycle later.
+
+``clk`` must run while ``rst_n`` is low, and ``rst_n`` must stay low for at
+least two rising edges of ``clk``, so that the synchronizer takes it. A reset
+that no rising edge sees has no effect. The synchronizer has no reset of its
+own, so at power-up the outputs are unknown until the home enters reset.
+
+``home_ready`` is low from the entry into reset until 136 cycles after the
+release of ``rst_n``, during which the snoop filter is cleared. It rises just
+after the 136th rising edge of ``clk`` that follows the release. While it is
+low the home accepts nothing on any channel, sends nothing, and holds
+``home_apb_pready`` low. When it rises the first request can be accepted in
+that cycle.
 
 Agent reset
 ~~~~~~~~~~~
 
 When an agent's ready bit falls the home takes back everything the agent
 held. Updates the agent made to its lines are lost, as Gersau-FAU's
-specification states for its own reset.
+specification states for its own reset. The ready bit is synchronous to
+``clk`` like every other input, so an agent whose reset is asserted
+asynchronously must take it through a synchronizer before it reaches the bit,
+as Gersau-FAU does.
 
 * Its requests that have not started complete without a fill when they reach
   the head of their queue.

@@ -10,14 +10,17 @@ registers. Types and encodings are those of ``rtl/fau_pkg.sv``.
 Ports
 -----
 
-All ports are synchronous to ``clk``. ``rst_n`` is asserted asynchronously and
-released synchronously inside the unit.
+All ports are synchronous to ``clk`` except ``rst_n``, which can fall and rise
+at any time. The unit takes it through its reset synchronizer, so that its
+outputs change only just after a rising edge of ``clk`` when it enters reset
+(see Reset).
 
 =========================  =====  ================================================
 Port                       Dir    Meaning
 =========================  =====  ================================================
 ``clk``                    in     clock, 400 MHz
-``rst_n``                  in     active-low reset
+``rst_n``                  in     active-low reset, low for at least two rising
+                                  edges of ``clk``
 ``fab_fau_req_valid``      in     request flit valid
 ``fab_fau_req_flit``       in     request flit (``fau_req_flit_t``)
 ``fau_fab_req_credit``     out    one pulse returns one request credit
@@ -45,7 +48,10 @@ Port                       Dir    Meaning
 ``apb_fau_*``              in     APB4 requester signals (12-bit address)
 ``fau_apb_*``              out    APB4 completer signals
 ``fau_soc_irq``            out    interrupt, level, high while enabled and pending
-``fau_ready``              out    unit is out of reset and accepts transfers
+``fau_ready``              out    unit is out of reset and accepts transfers.
+                                  Falls just after the second rising edge of
+                                  ``clk`` after ``rst_n`` falls and rises just
+                                  after the 18th after its release
 =========================  =====  ================================================
 
 Valid/ready channels transfer in a cycle where both are high. A source keeps a
@@ -322,13 +328,29 @@ Reset
 -----
 
 A reset discards every request, held line, partial sum, waiter and barrier
-without a write-back. ``fau_ready`` is low while ``rst_n`` is asserted and for
-18 cycles after its release: two in the reset synchronizer and 16 more. It is
-driven by a flop, so it rises just after the 18th rising edge of ``clk`` that
-follows the release. While it is low the unit returns no credits, sends
-nothing, and holds ``fau_home_fill_ready``, ``fau_home_snp_ready`` and
-``fau_apb_pready`` low. The partners reset their side of each link when they
-see ``fau_ready`` low:
+without a write-back. ``rst_n`` passes two flops of the reset synchronizer,
+both when it falls and when it rises, and the last of them resets every other
+flop of the unit. The unit therefore enters reset just after the second rising
+edge of ``clk`` after ``rst_n`` falls. ``fau_ready`` falls there, together
+with every valid, ready and credit output. Until then the unit works as usual,
+and the transfers of those cycles, the second edge included, complete on the
+partner's side as in any other cycle. What the unit took in them is discarded
+with everything else it holds. A fall of ``rst_n`` within the setup and hold
+window of a rising edge can be taken one edge later, and the unit then enters
+reset one cycle later.
+
+``clk`` must run while ``rst_n`` is low, and ``rst_n`` must stay low for at
+least two rising edges of ``clk``, so that the synchronizer takes it. A reset
+that no rising edge sees has no effect. The synchronizer has no reset of its
+own, so at power-up the outputs are unknown until the unit enters reset.
+
+``fau_ready`` is low from the entry into reset until 18 cycles after the
+release of ``rst_n``: two in the reset synchronizer and 16 more. It is driven
+by a flop, so it rises just after the 18th rising edge of ``clk`` that follows
+the release. While it is low the unit returns no credits, sends nothing, and
+holds ``fau_home_fill_ready``, ``fau_home_snp_ready`` and ``fau_apb_pready``
+low. The partners reset their side of each link when they see ``fau_ready``
+low:
 
 * The fabric sets its request credit count and response credit grants to zero.
 * The home drops the unit's outstanding ReadOwns, fills and snoops, and takes

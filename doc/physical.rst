@@ -209,11 +209,15 @@ delays move with the insertion delay of each corner. The reference is the
 first flop that the timer lists, so the skew between it and the other flops
 of the run is still seen by the port checks and repaired like any other skew.
 
-The only timing exception is a false path from ``rst_n``. The reset is
-asserted asynchronously and released through ``fau_reset_sync``, so the port
-itself has no timed path. Before placement ``make synth`` also turns off
-recovery and removal checks, because the synchronized reset is not yet
-buffered. The layout runs keep them.
+The only timing exception is a false path from ``rst_n``, set only at the top
+of each block (``fau_top``, ``fau_home_top``). There the port reaches nothing
+but the data input of the first flop of ``fau_reset_sync``, which takes it at
+any time, when it falls and when it rises, so the port itself has no timed
+path. In a unit run ``rst_n`` is the synchronized reset, driven by the
+synchronizer's second flop, and keeps its port delays. Before placement
+``make synth`` also turns off recovery and removal checks, because the
+synchronized reset is not yet buffered. The layout runs keep them for both
+edges of the synchronized reset.
 
 Timing is checked at two corners. WC uses the slow (SS) Liberty files and BC
 the fast (FF) ones, and both corners are checked for setup and for hold.
