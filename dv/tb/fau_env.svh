@@ -1,5 +1,9 @@
 class fau_env;
   localparam int QUARTER = 625;
+  // lead of an early reset assertion ahead of a rising edge of clk
+  localparam realtime EARLY = 4ps;
+  // rising edges of clk from the fall of rst_n to the unit's reset, and fau_ready with it
+  localparam int ENTRY_EDGES = 2;
 
   virtual fau_tb_if vif;
   tb_config         cfg;
@@ -25,6 +29,8 @@ class fau_env;
   int               credits_since_ready;
   int               checked_lines;
   bit               paused;
+  bit               released;
+  bit               powered;
   bit               hung;
 
   fau_region_t      shadow              [NUM_REGIONS];
@@ -304,13 +310,23 @@ class fau_env;
     step_requesters();
   endfunction
 
+  // the unit's outputs are unknown until it enters its first reset
+  task power_up();
+    wait (vif.rst_n === 1'b0);
+    repeat (ENTRY_EDGES) @(posedge vif.clk);
+    powered = 1;
+  endtask
+
   task run();
+    fork
+      power_up();
+    join_none
     forever begin
       @(negedge vif.clk);
       tb_report::cycle++;
       drive();
       #QUARTER;
-      sample ();
+      if (powered) sample ();
       if (hung) finish();
       if (tb_report::cycle >= longint'(cfg.test_cycles)) begin
         tb_report::error($sformatf("test did not finish within %0d cycles", cfg.test_cycles));
@@ -323,13 +339,17 @@ class fau_env;
     repeat (n) @(negedge vif.clk);
   endtask
 
-  // requesters pause until the regions are set up again, because requests sent during an
-  // apply may be checked against either table. The probe waits for the first credit.
-  task reset_unit(int length = 20, bit with_probe = 0);
+  // Requesters pause until the regions are set up again, because requests sent during an
+  // apply may be checked against either table. The unit works on until fau_ready falls, and the
+  // models forget it then, save on the first reset, which starts from an unknown state. With
+  // early set rst_n falls just ahead of a rising edge. The probe waits for the first credit.
+  task reset_unit(int length = 20, bit with_probe = 0, bit early = 0);
     tb_op probe;
     @(negedge vif.clk);
+    if (early) #(2 * QUARTER - EARLY);
     vif.rst_n = 0;
     paused = 1;
+    if (released) entry_delay();
     outstanding.delete();
     foreach (fabric_queue[i]) fabric_queue[i].delete();
     foreach (requesters[i]) requesters[i].outstanding = 0;
@@ -343,8 +363,20 @@ class fau_env;
       issue(probe);
     end
     vif.rst_n = 1;
+    released = 1;
     ready_delay();
     wait_ready();
+  endtask
+
+  task entry_delay();
+    int n = 0;
+    while (vif.fau_ready && n <= 2 * ENTRY_EDGES) begin
+      @(negedge vif.clk);
+      n++;
+    end
+    if (n != ENTRY_EDGES)
+      tb_report::error($sformatf("fau_ready fell %0d rising edges after rst_n, expected %0d", n,
+                                 ENTRY_EDGES));
   endtask
 
   // two cycles in the reset synchronizer and 16 more

@@ -54,6 +54,35 @@ module fau_tb;
     .fau_ready             (bus.fau_ready)
   );
 
+  // PSLVERR is qualified by PSEL and PENABLE, every other output comes from a flop
+  `define FAU_FLOP_OUTPUTS {bus.fau_fab_req_credit, bus.fau_fab_rsp_valid, bus.fau_fab_rsp, \
+      bus.fau_home_req_valid, bus.fau_home_req, bus.fau_home_ack_valid, bus.fau_home_ack_line, \
+      bus.fau_home_fill_ready, bus.fau_home_wb_valid, bus.fau_home_wb, bus.fau_home_snp_ready, \
+      bus.fau_home_snprsp_valid, bus.fau_home_snprsp, bus.fau_apb_prdata, bus.fau_apb_pready, \
+      bus.fau_soc_irq, bus.fau_ready}
+
+  fau_tb_edge_monitor #(
+    .FLOP_W    ($bits(`FAU_FLOP_OUTPUTS)),
+    .COMB_IN_W (2),
+    .BLOCK_NAME("fau_top")
+  ) u_fau_edges (
+    .clk         (clk),
+    .flop_outputs(`FAU_FLOP_OUTPUTS),
+    .comb_outputs(bus.fau_apb_pslverr),
+    .comb_inputs ({bus.apb_fau_psel, bus.apb_fau_penable})
+  );
+
+  `undef FAU_FLOP_OUTPUTS
+
+  // The units are in an unknown state until the reset synchronizer has taken rst_n low at two
+  // rising edges of clk, so the bound checkers start at the falling edge after the second.
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   // link partners idle until the first reset
   initial begin
     bus.rst_n = 1'b1;
@@ -76,7 +105,7 @@ module fau_tb;
     bus.apb_fau_pstrb = '0;
     bus.apb_fau_pprot = '0;
 
-    // a real falling edge, so the reset synchronizer sees it under random initial state
+    // low ahead of the first rising edge of clk, at which the reset synchronizer takes it
     #(PERIOD / 8);
     bus.rst_n = 1'b0;
   end

@@ -252,7 +252,8 @@ class fau_tests;
     env.drain();
   endtask
 
-  task reset_mid_traffic();
+  // with early set rst_n falls a few picoseconds before a rising edge of clk
+  task reset_mid_traffic(bit early = 0);
     traffic_profile p = lines_profile(128, 3);
     p.opcodes = 16'h03ff;
     cfg.snoop_permille = 20;
@@ -260,7 +261,7 @@ class fau_tests;
     env.add_requesters(16, 300, 8, p);
     repeat (2) begin
       env.cycles(1500 + $urandom_range(500));
-      env.reset_unit(5 + $urandom_range(30), 1);
+      env.reset_unit(5 + $urandom_range(30), 1, early);
       env.setup_default();
       if (env.first_send != env.first_credit + 1) begin
         tb_report::error($sformatf(
@@ -2463,6 +2464,7 @@ class fau_tests;
       "errors":                    errors();
       "backpressure":              backpressure();
       "reset_mid_traffic":         reset_mid_traffic();
+      "reset_async":               reset_mid_traffic(1);
       "snoop_random":              snoop_random();
       "snoop_during_rerequest":    snoop_during_rerequest();
       "passthru":                  passthru();
