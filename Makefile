@@ -92,7 +92,7 @@ test-unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vunit)
 # home node: its own file list, checkers, testbench and lists
 HOME_RTL_FILES := $(shell cat rtl/fau_home.f)
 HOME_CHK_FILES := $(wildcard rtl/chk/fau_home_*.sv)
-HOME_TB_FILES  := $(wildcard dv/home/*.sv dv/home/*.svh dv/home/*.f)
+HOME_TB_FILES  := $(wildcard dv/home/*.sv dv/home/*.svh dv/home/*.f) dv/tb/fau_tb_edge_monitor.sv
 # the FAU plugged into the home, each shared wrapper compiled once
 PLUG_RTL_FILES := $(RTL_FILES) $(filter-out $(RTL_FILES),$(HOME_RTL_FILES))
 HOME_UNITS     := sf

@@ -59,6 +59,41 @@ module fau_home_tb;
     .home_ready             (bus.home_ready)
   );
 
+  // every output of the home comes from a flop
+  `define HOME_OUTPUTS {bus.home_agent_req_ready, bus.home_agent_fill_valid, bus.home_agent_fill, \
+      bus.home_agent_ack_ready, bus.home_agent_wb_ready, bus.home_agent_snp_valid, \
+      bus.home_agent_snp, bus.home_agent_snprsp_ready, bus.home_mem_rd_valid, bus.home_mem_rd, \
+      bus.home_mem_rdata_ready, bus.home_mem_wr_valid, bus.home_mem_wr, bus.home_mem_wrsp_ready, \
+      bus.home_apb_prdata, bus.home_apb_pready, bus.home_apb_pslverr, bus.home_soc_irq, \
+      bus.home_ready}
+
+  fau_tb_edge_monitor #(
+    .FLOP_W    ($bits(`HOME_OUTPUTS)),
+    .BLOCK_NAME("fau_home_top")
+  ) u_home_edges (
+    .clk         (clk),
+    .flop_outputs(`HOME_OUTPUTS),
+    .comb_outputs(1'b0),
+    .comb_inputs (1'b0)
+  );
+
+  `undef HOME_OUTPUTS
+
+  logic [HOME_AGENTS-1:0] ready_fall_hold;
+
+  fau_home_tb_race u_ready_race (
+    .clk             (clk),
+    .agent_home_ready(bus.agent_home_ready),
+    .fall_hold       (ready_fall_hold)
+  );
+
+  always @(ready_fall_hold) begin
+    if (ready_fall_hold != '0)
+      force dut.u_ingress.agent_fell = dut.u_ingress.agent_ready_q &
+          ~dut.u_ingress.agent_home_ready & ~ready_fall_hold;
+    else release dut.u_ingress.agent_fell;
+  end
+
   fau_home_mem_model mem (
     .clk                 (clk),
     .rst_n               (bus.rst_n),
@@ -124,6 +159,15 @@ module fau_home_tb;
     endfunction
   endclass
 
+  // The units are in an unknown state until the reset synchronizer has taken rst_n low at two
+  // rising edges of clk, so the bound checkers start at the falling edge after the second.
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   // agents idle until the first reset
   initial begin
     bus.rst_n = 1'b1;
@@ -146,7 +190,8 @@ module fau_home_tb;
     bus.apb_home_pstrb = '0;
     bus.apb_home_pprot = '0;
 
-    // a real falling edge, so the reset synchronizer sees it under random initial state
+    // A real falling edge for the flops that rst_n resets itself, under random initial state, and
+    // low ahead of the first rising edge of clk, at which the reset synchronizer takes it.
     #312ps;
     bus.rst_n = 1'b0;
   end

@@ -1,5 +1,9 @@
 class home_env;
   localparam realtime QUARTER = 625ps;
+  // lead of an early reset assertion ahead of a rising edge of clk
+  localparam realtime EARLY = 4ps;
+  // rising edges of clk from the fall of rst_n to the home's reset, and home_ready with it
+  localparam int ENTRY_EDGES = 2;
 
   virtual fau_home_tb_if vif;
   home_config            cfg;
@@ -29,6 +33,8 @@ class home_env;
   // the home sees an agent's ready one cycle late
   bit                    ready_seen[HOME_AGENTS];
   bit                    home_was_ready;
+  bit                    released;
+  bit                    powered;
   longint                home_ready_rise = -1;
   bit                    hung;
   event                  sampled;
@@ -238,7 +244,6 @@ class home_env;
     vif.agent_home_snprsp = rsp;
 
     for (int a = 0; a < HOME_AGENTS; a++) begin
-      vif.agent_home_ready[a] = agent_ready[a];
       vif.agent_home_fill_ready[a] = !fabric_hold[a] && fill_q[a].size() < int'(cfg.queue_depth)
           && $urandom_range(99) < cfg.fill_ready_pct;
       vif.agent_home_snp_ready[a] = !fabric_hold[a] && snp_q[a].size() < int'(cfg.queue_depth)
@@ -423,13 +428,34 @@ class home_env;
     if (home_report::cycle % 64 == 0) watchdog();
   endfunction
 
+  // an agent's ready bit is a flop of the agent, so it changes just after a rising edge of clk
+  task drive_ready();
+    forever begin
+      logic [HOME_AGENTS-1:0] ready;
+      @(posedge vif.clk);
+      foreach (agent_ready[a]) ready[a] = agent_ready[a];
+      vif.agent_home_ready <= ready;
+    end
+  endtask
+
+  // the home's outputs are unknown until it enters its first reset
+  task power_up();
+    wait (vif.rst_n === 1'b0);
+    repeat (ENTRY_EDGES) @(posedge vif.clk);
+    powered = 1;
+  endtask
+
   task run();
+    fork
+      drive_ready();
+      power_up();
+    join_none
     forever begin
       @(negedge vif.clk);
       home_report::cycle++;
       drive();
       #QUARTER;
-      sample();
+      if (powered) sample();
       ->sampled;
       if (hung) finish();
       if (home_report::cycle >= longint'(cfg.test_cycles)) begin
@@ -444,10 +470,14 @@ class home_env;
     repeat (n) @(sampled);
   endtask
 
-  // home reset: agents and memory go with it
-  task reset_home(int length = 20);
+  // Home reset: agents and memory go with it. The home works on until home_ready falls, so the
+  // agents are reset with it then, save on the first reset, which starts from an unknown state.
+  // With early set rst_n falls just ahead of a rising edge.
+  task reset_home(int length = 20, bit early = 0);
     @(sampled);
+    if (early) #(QUARTER - EARLY);
     vif.rst_n = 0;
+    if (released) entry_delay();
     for (int a = 0; a < HOME_AGENTS; a++) begin
       agents[a].reset();
       fill_q[a].delete();
@@ -463,7 +493,19 @@ class home_env;
     cycles(length);
     reference.home_reset();
     vif.rst_n = 1;
+    released = 1;
     ready_delay();
+  endtask
+
+  task entry_delay();
+    int n = 0;
+    while (vif.home_ready && n <= 2 * ENTRY_EDGES) begin
+      @(sampled);
+      n++;
+    end
+    if (n != ENTRY_EDGES)
+      home_report::error($sformatf("home_ready fell %0d rising edges after rst_n, expected %0d", n,
+                                   ENTRY_EDGES));
   endtask
 
   // the home keeps home_ready low for its clearing after the synchronizer

@@ -81,6 +81,7 @@ class home_tests;
       "reset_agent_mid_traffic":      reset_agent_mid_traffic();
       "reset_requester_owner_wb":     reset_requester_owner_wb();
       "reset_home_mid_traffic":       reset_home_mid_traffic();
+      "reset_home_async":             reset_home_mid_traffic(1);
       "reset_queued_request":         reset_queued_request();
       "reset_after_wb":               reset_after_wb();
       "reset_owner_snoop_pending":    reset_owner_snoop_pending();
@@ -988,7 +989,8 @@ class home_tests;
     env.drain();
   endtask
 
-  task reset_home_mid_traffic();
+  // with early set rst_n falls a few picoseconds before a rising edge of clk
+  task reset_home_mid_traffic(bit early = 0);
     cfg.agents = 8;
     cfg.lines = 32;
     cfg.requests = 1500;
@@ -997,7 +999,7 @@ class home_tests;
     env.start_random();
     env.cycles(3000);
     env.stop_random();
-    env.reset_home(15);
+    env.reset_home(15, early);
     env.start_random();
     env.wait_random_done();
     env.drain();
