@@ -118,6 +118,39 @@ module fau_home_fau_tb;
       .home_ready             (plug.home_ready)
   );
 
+  // outputs of the FAU that the home side samples
+  `define FAU_HOME_OUTPUTS {bus.fau_ready, bus.fau_home_req_valid, bus.fau_home_req, \
+      bus.fau_home_ack_valid, bus.fau_home_ack_line, bus.fau_home_fill_ready, \
+      bus.fau_home_wb_valid, bus.fau_home_wb, bus.fau_home_snp_ready, \
+      bus.fau_home_snprsp_valid, bus.fau_home_snprsp}
+
+  fau_tb_edge_monitor #(
+      .FLOP_W    ($bits(`FAU_HOME_OUTPUTS)),
+      .BLOCK_NAME("fau_top")
+  ) u_fau_edges (
+      .clk         (clk),
+      .flop_outputs(`FAU_HOME_OUTPUTS),
+      .comb_outputs(1'b0),
+      .comb_inputs (1'b0)
+  );
+
+  `undef FAU_HOME_OUTPUTS
+
+  logic [HOME_AGENTS-1:0] ready_fall_hold;
+
+  fau_home_tb_race u_ready_race (
+      .clk             (clk),
+      .agent_home_ready(plug.agent_home_ready),
+      .fall_hold       (ready_fall_hold)
+  );
+
+  always @(ready_fall_hold) begin
+    if (ready_fall_hold != '0)
+      force u_home.u_ingress.agent_fell = u_home.u_ingress.agent_ready_q &
+          ~u_home.u_ingress.agent_home_ready & ~ready_fall_hold;
+    else release u_home.u_ingress.agent_fell;
+  end
+
   fau_home_mem_model u_mem (
       .clk                 (clk),
       .rst_n               (plug.rst_n),
@@ -152,6 +185,15 @@ module fau_home_fau_tb;
       return u_mem.outstanding_writes();
     endfunction
   endclass
+
+  // The units are in an unknown state until the reset synchronizer has taken rst_n low at two
+  // rising edges of clk, so the bound checkers start at the falling edge after the second.
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
 
   // link partners idle until the first reset
   initial begin
@@ -188,7 +230,8 @@ module fau_home_fau_tb;
     plug.model_fabric_agent_ready = '1;
     plug.perf_window = 1'b0;
 
-    // real falling edges, so the reset synchronizers see them under random initial state
+    // Real falling edges for the flops that rst_n resets itself, under random initial state, and
+    // low ahead of the first rising edge of clk, at which the reset synchronizers take them.
     #(PERIOD / 8);
     bus.rst_n  = 1'b0;
     plug.rst_n = 1'b0;

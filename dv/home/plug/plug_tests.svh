@@ -279,8 +279,9 @@ class plug_tests;
     finish();
   endtask
 
-  // PASSTHRU lines give write-backs that overtake their CompAck when the reset comes
-  task fau_reset();
+  // PASSTHRU lines give write-backs that overtake their CompAck when the reset comes. With early
+  // set rst_n falls a few picoseconds before a rising edge of clk.
+  task fau_reset(bit early = 0);
     traffic_profile p = lines_profile(128, 3);
     for (int i = 0; i < 16; i++) p.lines.push_back(line_t'(PASSTHRU_BASE >> 6) + line_t'(i * 3));
     p.opcodes = 16'h03ff;
@@ -290,7 +291,7 @@ class plug_tests;
     env.add_requesters(16, 300, 8, p);
     repeat (2) begin
       env.cycles(1500 + $urandom_range(500));
-      env.reset_unit(5 + $urandom_range(30), 1);
+      env.reset_unit(5 + $urandom_range(30), 1, early);
       set_passthru();
       env.setup_default();
       if (env.first_send != env.first_credit + 1) begin
@@ -324,6 +325,7 @@ class plug_tests;
       "plug_shared_readers":    shared_readers();
       "plug_perf_random_lines": perf_random_lines();
       "plug_fau_reset":         fau_reset();
+      "plug_fau_reset_async":   fau_reset(1);
       default:                  tb_report::error($sformatf("unknown test %s", name));
     endcase
   endtask
