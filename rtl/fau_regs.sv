@@ -259,10 +259,11 @@ module fau_regs
 
   // apply
   // the hold must have been seen for two cycles before a commit, so that a
-  // request that passed the hold point just before it shows up as busy.
+  // request that passed the hold point just before it shows up as busy. No commit
+  // is made in the cycle of an apply write, so that its mask joins the pending one.
   assign apply_mask = wr_apply ? apb_fau_pwdata[NUM_REGIONS-1:0] : '0;
   assign regs_ingress_hold = (pending_q != '0);
-  assign commit = regs_ingress_hold && (hold_age_q == HOLD_SETTLE)
+  assign commit = regs_ingress_hold && (hold_age_q == HOLD_SETTLE) && !wr_apply
                 && ((pending_q & (ingress_regs_region_busy | sched_regs_region_busy)) == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -62,7 +62,7 @@ module fau_regs_chk
   assert property ((regs_ingress_hold && !commit) |=> regs_ingress_hold);
 
   a_hold_ends_at_commit :
-  assert property ((commit && (apply_mask == '0)) |=> !regs_ingress_hold);
+  assert property (commit |=> !regs_ingress_hold);
 
   a_no_hold_without_apply :
   assert property ((!regs_ingress_hold && !(wr_apply && (apply_mask != '0))) |=> !regs_ingress_hold);
@@ -72,6 +72,9 @@ module fau_regs_chk
 
   a_commit_after_settle :
   assert property (commit |-> ($past(regs_ingress_hold) && $past(regs_ingress_hold, 2)));
+
+  a_apply_joins_pending :
+  assert property (wr_apply |-> !commit);
 
   a_table_changes_on_commit :
   assert property (!$stable(regs_ingress_region) |-> $past(commit));
