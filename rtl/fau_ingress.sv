@@ -10,6 +10,7 @@ module fau_ingress
     input  fau_region_t   [NUM_REGIONS-1:0] regs_ingress_region,
     input  logic                            regs_ingress_hold,
     output logic          [NUM_REGIONS-1:0] ingress_regs_region_busy,
+    output logic                            ingress_regs_unchecked,
     output logic                            ingress_sched_disp_valid,
     output fau_disp_t                       ingress_sched_disp,
     input  logic                            sched_ingress_disp_ready,
@@ -109,7 +110,13 @@ module fau_ingress
   check_t                             d_q;
   logic                               d_take;
   logic                               d_move;
+  logic                               d_hold;
   logic          [        PAGE_W-1:0] d_page;
+
+  // requests ahead of the region compare
+  logic          [      CREDIT_W-1:0] unchecked_count_q;
+  logic          [      CREDIT_W-1:0] unchecked_count_next;
+  logic          [      CREDIT_W-1:0] early_count_q;
 
   // stage R, region compare
   logic                               r_valid_q;
@@ -303,7 +310,8 @@ module fau_ingress
   end
 
   // stage D
-  assign d_move = d_valid_q && r_in_ready && !regs_ingress_hold;
+  assign d_hold = regs_ingress_hold && (early_count_q == '0);
+  assign d_move = d_valid_q && r_in_ready && !d_hold;
   assign d_take = pf_valid && (!d_valid_q || d_move);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -318,6 +326,24 @@ module fau_ingress
       d_q.barrier <= pf_barrier;
     end
   end
+
+  // apply boundary
+  // the hold stops only requests accepted under it. Those accepted before it rose leave
+  // stage D first, because the queue keeps arrival order, so their count marks the boundary.
+  assign unchecked_count_next = unchecked_count_q + CREDIT_W'(a_accept) - CREDIT_W'(d_move);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unchecked_count_q <= '0;
+      early_count_q     <= '0;
+    end else begin
+      if (a_accept != d_move) unchecked_count_q <= unchecked_count_next;
+      if (!regs_ingress_hold) early_count_q <= unchecked_count_next;
+      else if (d_move) early_count_q <= early_count_q - 1'b1;
+    end
+  end
+
+  assign ingress_regs_unchecked = (early_count_q != '0);
 
   // stage R, all regions compared in parallel
   assign d_page = d_q.arrival.hdr.addr[ADDR_W-1:PAGE_LSB];

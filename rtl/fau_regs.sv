@@ -20,6 +20,7 @@ module fau_regs
     output fau_region_t [NUM_REGIONS-1:0] regs_ingress_region,
     output logic                          regs_ingress_hold,
     input  logic        [NUM_REGIONS-1:0] ingress_regs_region_busy,
+    input  logic                          ingress_regs_unchecked,
     input  logic        [NUM_REGIONS-1:0] sched_regs_region_busy,
     input  logic                          ingress_regs_log_valid,
     input  fau_log_t                      ingress_regs_log,
@@ -62,8 +63,6 @@ module fau_regs
   localparam int unsigned LOG_PTR_W = $clog2(ERRLOG_DEPTH);
   localparam int unsigned LOG_CNT_W = $clog2(ERRLOG_DEPTH + 1);
   localparam int unsigned LOST_W = 8;
-  localparam int unsigned HOLD_AGE_W = 2;
-  localparam logic [HOLD_AGE_W-1:0] HOLD_SETTLE = 2'd2;
 
   // apb decode
   logic                           access;
@@ -94,7 +93,6 @@ module fau_regs
   fau_region_t [ NUM_REGIONS-1:0] active_q;
   logic        [ NUM_REGIONS-1:0] pending_q;
   logic        [ NUM_REGIONS-1:0] apply_mask;
-  logic        [  HOLD_AGE_W-1:0] hold_age_q;
   logic                           commit;
 
   // error log
@@ -258,23 +256,16 @@ module fau_regs
   assign regs_sync_bar_reset_id = bar_reset_id_q;
 
   // apply
-  // the hold must have been seen for two cycles before a commit, so that a
-  // request that passed the hold point just before it shows up as busy. No commit
-  // is made in the cycle of an apply write, so that its mask joins the pending one.
+  // no commit in the cycle of an apply write, so that its mask joins the pending one and
+  // both become active together.
   assign apply_mask = wr_apply ? apb_fau_pwdata[NUM_REGIONS-1:0] : '0;
   assign regs_ingress_hold = (pending_q != '0);
-  assign commit = regs_ingress_hold && (hold_age_q == HOLD_SETTLE) && !wr_apply
+  assign commit = regs_ingress_hold && !wr_apply && !ingress_regs_unchecked
                 && ((pending_q & (ingress_regs_region_busy | sched_regs_region_busy)) == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_q  <= '0;
-      hold_age_q <= '0;
-    end else begin
-      if (commit || wr_apply) pending_q <= (commit ? '0 : pending_q) | apply_mask;
-      if (!regs_ingress_hold) hold_age_q <= '0;
-      else if (hold_age_q != HOLD_SETTLE) hold_age_q <= hold_age_q + 1'b1;
-    end
+    if (!rst_n) pending_q <= '0;
+    else if (commit || wr_apply) pending_q <= (commit ? '0 : pending_q) | apply_mask;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -76,6 +76,7 @@ module fau_top
   fau_log_t                             ingress_regs_log;
   fau_req_flit_t                        ingress_alu_rd_flit;
   logic            [   NUM_REGIONS-1:0] ingress_regs_region_busy;
+  logic                                 ingress_regs_unchecked;
 
   // scheduler
   logic                                 sched_ingress_rd_valid;
@@ -202,6 +203,7 @@ module fau_top
       .regs_ingress_region           (regs_ingress_region),
       .regs_ingress_hold             (regs_ingress_hold),
       .ingress_regs_region_busy      (ingress_regs_region_busy),
+      .ingress_regs_unchecked        (ingress_regs_unchecked),
       .ingress_sched_disp_valid      (ingress_sched_disp_valid),
       .ingress_sched_disp            (ingress_sched_disp),
       .sched_ingress_disp_ready      (sched_ingress_disp_ready),
@@ -474,6 +476,7 @@ module fau_top
       .regs_ingress_region      (regs_ingress_region),
       .regs_ingress_hold        (regs_ingress_hold),
       .ingress_regs_region_busy (ingress_regs_region_busy),
+      .ingress_regs_unchecked   (ingress_regs_unchecked),
       .sched_regs_region_busy   (sched_regs_region_busy),
       .ingress_regs_log_valid   (ingress_regs_log_valid),
       .ingress_regs_log         (ingress_regs_log),

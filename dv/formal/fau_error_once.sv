@@ -51,6 +51,7 @@ module fau_error_once
   logic                             ingress_regs_log_valid;
   fau_log_t                         ingress_regs_log;
   logic          [ NUM_REGIONS-1:0] ingress_regs_region_busy;
+  logic                             ingress_regs_unchecked;
   fau_req_flit_t                    ingress_alu_rd_flit;
   logic                             fau_fab_rsp_valid;
   fau_rsp_t                         fau_fab_rsp;
@@ -87,6 +88,7 @@ module fau_error_once
       .regs_ingress_region           (regs_ingress_region),
       .regs_ingress_hold             (regs_ingress_hold),
       .ingress_regs_region_busy      (ingress_regs_region_busy),
+      .ingress_regs_unchecked        (ingress_regs_unchecked),
       .ingress_sched_disp_valid      (ingress_sched_disp_valid),
       .ingress_sched_disp            (ingress_sched_disp),
       .sched_ingress_disp_ready      (sched_ingress_disp_ready),

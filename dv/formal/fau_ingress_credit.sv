@@ -40,6 +40,7 @@ module fau_ingress_credit
   logic                            ingress_regs_log_valid;
   fau_log_t                        ingress_regs_log;
   logic          [NUM_REGIONS-1:0] ingress_regs_region_busy;
+  logic                            ingress_regs_unchecked;
   fau_req_flit_t                   ingress_alu_rd_flit;
 
   logic                            started_q = 1'b0;
@@ -66,6 +67,7 @@ module fau_ingress_credit
       .regs_ingress_region           (regs_ingress_region),
       .regs_ingress_hold             (regs_ingress_hold),
       .ingress_regs_region_busy      (ingress_regs_region_busy),
+      .ingress_regs_unchecked        (ingress_regs_unchecked),
       .ingress_sched_disp_valid      (ingress_sched_disp_valid),
       .ingress_sched_disp            (ingress_sched_disp),
       .sched_ingress_disp_ready      (sched_ingress_disp_ready),

@@ -18,7 +18,12 @@ module fau_ingress_chk
     input logic          [   CREDIT_W-1:0] aq_count_q,
     input logic                            aq_inflight_q,
     input logic                            pf_push_ready,
+    input fau_region_t   [NUM_REGIONS-1:0] regs_ingress_region,
     input logic                            regs_ingress_hold,
+    input logic                            ingress_regs_unchecked,
+    input logic          [   CREDIT_W-1:0] unchecked_count_q,
+    input logic          [   CREDIT_W-1:0] early_count_q,
+    input logic          [    ENTRY_W-1:0] d_entry,
     input logic                            d_move,
     input logic                            r_move,
     input logic                            r_fail,
@@ -114,6 +119,89 @@ module fau_ingress_chk
     end
   end
 
+  // requests ahead of the region compare in arrival order, each marked with the hold
+  // it was accepted under and the region table active then
+  typedef struct packed {
+    logic               held;
+    logic [31:0]        hold_id;
+    logic [31:0]        table_id;
+    logic [ENTRY_W-1:0] entry;
+  } arrival_mark_t;
+
+  arrival_mark_t                   arrival_mark_q[$];
+  logic                            hold_seen_q;
+  logic          [           31:0] hold_id_q;
+  logic          [           31:0] hold_id_now;
+  fau_region_t   [NUM_REGIONS-1:0] table_seen_q;
+  logic          [           31:0] table_id_q;
+  logic          [           31:0] table_id_now;
+
+  assign hold_id_now  = hold_id_q + 32'(regs_ingress_hold && !hold_seen_q);
+  assign table_id_now = table_id_q + 32'(regs_ingress_region != table_seen_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin : arrival_marks
+    arrival_mark_t head_mark;
+    logic          head_valid;
+    logic          head_late;
+    if (!rst_n) begin
+      arrival_mark_q.delete();
+      hold_seen_q  <= 1'b0;
+      hold_id_q    <= '0;
+      table_seen_q <= '0;
+      table_id_q   <= '0;
+    end else begin
+      head_valid = (arrival_mark_q.size() != 0);
+      head_mark = head_valid ? arrival_mark_q[0] : '0;
+      head_late  = head_valid && head_mark.held && regs_ingress_hold
+                && (head_mark.hold_id == hold_id_now);
+
+      a_unchecked_marks :
+      assert (32'(unchecked_count_q) == arrival_mark_q.size())
+      else
+        $error(
+            "%0d requests ahead of the compare, %0d marked",
+            unchecked_count_q,
+            arrival_mark_q.size()
+        );
+
+      a_unchecked_before_hold :
+      assert (!regs_ingress_hold || (ingress_regs_unchecked == (head_valid && !head_late)))
+      else $error("requests accepted before the hold misreported as %0d", ingress_regs_unchecked);
+
+      if (d_move) begin
+        a_compare_in_order :
+        assert (head_valid && (head_mark.entry == d_entry))
+        else $error("entry %0d reached the compare out of arrival order", d_entry);
+
+        a_compare_not_under_own_hold :
+        assert (!head_late)
+        else $error("entry %0d accepted under the hold passed the compare", d_entry);
+
+        // only the commit of the hold a request was accepted under may change its table
+        a_compare_table :
+        assert ((table_id_now - head_mark.table_id) <= 32'(head_mark.held))
+        else
+          $error(
+              "entry %0d compared against the table of %0d changes after its acceptance",
+              d_entry,
+              table_id_now - head_mark.table_id
+          );
+
+        void'(arrival_mark_q.pop_front());
+      end
+
+      if (a_accept) begin
+        arrival_mark_q.push_back('{held: regs_ingress_hold, hold_id: hold_id_now,
+                                 table_id: table_id_now, entry: alloc_entry});
+      end
+
+      hold_seen_q  <= regs_ingress_hold;
+      hold_id_q    <= hold_id_now;
+      table_seen_q <= regs_ingress_region;
+      table_id_q   <= table_id_now;
+    end
+  end
+
   assign pipeline_count = aq_count_q + CREDIT_W'(aq_inflight_q) + CREDIT_W'(pf_count)
                         + CREDIT_W'(d_valid_q) + CREDIT_W'(r_valid_q) + CREDIT_W'(t_valid_q)
                         + CREDIT_W'(t_skid_valid_q);
@@ -203,8 +291,12 @@ module fau_ingress_chk
   assert property (pipeline_count == ingress_count);
 
   // hold and log
-  a_hold_stops_compare :
-  assert property (regs_ingress_hold |-> !d_move);
+  a_unchecked_count :
+  assert property (unchecked_count_q == (aq_count_q + CREDIT_W'(aq_inflight_q)
+                                         + CREDIT_W'(pf_count) + CREDIT_W'(d_valid_q)));
+
+  a_early_within_unchecked :
+  assert property (early_count_q <= unchecked_count_q);
 
   a_log_single_source :
   assert property (!(a_drop && r_move && r_fail));
@@ -262,7 +354,12 @@ bind fau_ingress fau_ingress_chk u_ingress_chk (
     .aq_count_q                    (aq_count_q),
     .aq_inflight_q                 (aq_inflight_q),
     .pf_push_ready                 (pf_push_ready),
+    .regs_ingress_region           (regs_ingress_region),
     .regs_ingress_hold             (regs_ingress_hold),
+    .ingress_regs_unchecked        (ingress_regs_unchecked),
+    .unchecked_count_q             (unchecked_count_q),
+    .early_count_q                 (early_count_q),
+    .d_entry                       (d_q.arrival.entry),
     .d_move                        (d_move),
     .r_move                        (r_move),
     .r_fail                        (r_fail),

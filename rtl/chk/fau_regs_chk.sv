@@ -16,6 +16,7 @@ module fau_regs_chk
     input fau_region_t [NUM_REGIONS-1:0] regs_ingress_region,
     input logic                          regs_ingress_hold,
     input logic        [NUM_REGIONS-1:0] ingress_regs_region_busy,
+    input logic                          ingress_regs_unchecked,
     input logic        [NUM_REGIONS-1:0] sched_regs_region_busy,
     input logic        [NUM_REGIONS-1:0] pending_q,
     input logic                          commit,
@@ -70,8 +71,8 @@ module fau_regs_chk
   a_commit_not_busy :
   assert property (commit |-> ((pending_q & (ingress_regs_region_busy | sched_regs_region_busy)) == '0));
 
-  a_commit_after_settle :
-  assert property (commit |-> ($past(regs_ingress_hold) && $past(regs_ingress_hold, 2)));
+  a_commit_after_compare :
+  assert property (commit |-> !ingress_regs_unchecked);
 
   a_apply_joins_pending :
   assert property (wr_apply |-> !commit);
@@ -108,6 +109,7 @@ bind fau_regs fau_regs_chk u_regs_chk (
     .regs_ingress_region      (regs_ingress_region),
     .regs_ingress_hold        (regs_ingress_hold),
     .ingress_regs_region_busy (ingress_regs_region_busy),
+    .ingress_regs_unchecked   (ingress_regs_unchecked),
     .sched_regs_region_busy   (sched_regs_region_busy),
     .pending_q                (pending_q),
     .commit                   (commit),
