@@ -406,9 +406,26 @@ signal of its own cycle.
 Registers and regions
 ~~~~~~~~~~~~~~~~~~~~~
 
-``regs_ingress_region`` is the active region table. While
-``regs_ingress_hold`` is high, ingress holds new requests before the region
-compare. A region is busy while ingress holds a checked request of it
+``regs_ingress_region`` is the active region table. ``regs_ingress_hold`` is
+high while an apply is pending, from the cycle after the APPLY write. A flit
+sent in the cycle in which the write completes is accepted in stage A with the
+hold already high, so it counts as accepted from the write on.
+
+Ingress counts the requests between acceptance and the region compare, and
+among them those accepted before the hold rose. The arrival queue keeps
+arrival order, so those requests reach stage D first. While the hold is high,
+stage D passes a request only while that count is not zero. The requests
+accepted before the write are thereby compared against the table that was
+active, and every request accepted under the hold waits in stage D or behind
+it. ``ingress_regs_unchecked`` is high while the count is not zero.
+
+A region is busy while ingress holds a checked request of it
 (``ingress_regs_region_busy``) or the scheduler has a request of it in a queue
 or in the ALU, or a line table entry of it (``sched_regs_region_busy``). An
-apply commits when no region in its mask is busy.
+apply commits when no region in its mask is busy and
+``ingress_regs_unchecked`` is low. It therefore waits for every request
+accepted before the write to pass the compare, whatever its region, because a
+region is known only there. No commit is made in the cycle of an APPLY write.
+An APPLY written while another is pending thus adds its mask to the pending
+one, the boundary stays where the hold rose, and all pending regions become
+active together.
