@@ -223,9 +223,9 @@ an operation. Requests accepted before the write are checked against the table
 that was active and count as operations in flight. Then the shadow copies of
 the masked regions become active and the waiting requests proceed, checked
 against the new table. An ``APPLY`` written while another is pending adds its
-mask to the pending one, and the pending regions become active together. An
-``APPLY`` written in the cycle in which the pending regions become active
-starts a new apply of its own mask. Parked waiters and merged partial sums do
+mask to the pending one, and the pending regions become active together. A
+request accepted in the cycle in which the write completes counts as accepted
+from the write on. Parked waiters and merged partial sums do
 not hold an apply. A line that stays in the unit across a mode change follows
 the new mode from its next use.
 
