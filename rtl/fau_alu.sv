@@ -36,12 +36,10 @@ module fau_alu
 );
 
   typedef struct packed {
-    logic                 recheck;
     logic [LTE_W-1:0]     lte;
     fau_loc_t             loc;
     fau_bank_addr_t       row;
     logic [REGION_W-1:0]  region;
-    logic [WAITER_W-1:0]  waiter;
     fau_op_e              opcode;
     fau_size_e            size;
     logic [5:0]           offset;
@@ -72,7 +70,7 @@ module fau_alu
   // stage R
   logic                           r_valid_q;
   logic                           r_new_q;
-  // the entry index is used by the scheduler alone
+  // the entry index is used by the scheduler alone, and size and offset come from the flit
   /* verilator lint_off UNUSEDSIGNAL */
   fau_issue_t                     r_issue_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -129,7 +127,6 @@ module fau_alu
   logic                           w_write_q;
   logic                           w_park_q;
   logic                           w_watched_q;
-  logic                           w_differs_q;
 
   // last row that left W
   logic                           p_valid_q;
@@ -156,31 +153,21 @@ module fau_alu
   assign advance_r = r_valid_q && !alu_sched_stall;
   assign take_i = sched_alu_issue_valid && !alu_sched_stall;
 
-  // a recheck brings its own size, offset and value and runs as a WAITNE
   always_comb begin
-    op_r.recheck = r_issue_q.recheck;
     op_r.lte     = r_issue_q.lte;
     op_r.loc     = r_issue_q.loc;
     op_r.row     = row_r;
     op_r.region  = r_issue_q.region;
-    op_r.waiter  = r_issue_q.waiter;
+    op_r.opcode  = flit_r.hdr.opcode;
+    op_r.size    = flit_r.hdr.size;
+    op_r.offset  = flit_r.hdr.addr[5:0];
+    op_r.nr      = flit_r.hdr.nr;
     op_r.rid     = flit_r.hdr.rid;
     op_r.tag     = flit_r.hdr.tag;
     op_r.timeout = flit_r.hdr.aux[TIMEOUT_W-1:0];
-    if (r_issue_q.recheck) begin
-      op_r.opcode = OP_WAITNE;
-      op_r.size   = r_issue_q.size;
-      op_r.offset = r_issue_q.offset;
-      op_r.nr     = 1'b0;
-      payload_r   = PAYLOAD_W'(r_issue_q.cmp);
-    end else begin
-      op_r.opcode = flit_r.hdr.opcode;
-      op_r.size   = flit_r.hdr.size;
-      op_r.offset = flit_r.hdr.addr[5:0];
-      op_r.nr     = flit_r.hdr.nr;
-      payload_r   = flit_r.payload;
-    end
   end
+
+  assign payload_r = flit_r.payload;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,8 +294,8 @@ module fau_alu
   // a park now in W counts as watched, the store bit is set one cycle later
   assign alu_store_watchq_loc = x_op_q.loc;
   assign watched_x = store_alu_watched || (w_valid_q && w_park_q && w_op_q.loc == x_op_q.loc);
-  assign write_x = !x_op_q.recheck && (x_ctl_q.is_amo || (x_ctl_q.is_cas && equal_x));
-  assign park_x = !x_op_q.recheck && x_ctl_q.is_wait && equal_x;
+  assign write_x = x_ctl_q.is_amo || (x_ctl_q.is_cas && equal_x);
+  assign park_x = x_ctl_q.is_wait && equal_x;
 
   always_ff @(posedge clk) begin
     if (x_valid_q) begin
@@ -316,8 +303,7 @@ module fau_alu
       w_row_q     <= row_new_x;
       w_old_row_q <= x_forward_q ? w_row_q : x_row_q;
       w_data_q    <= x_op_q.nr ? '0 : old_value_x;
-      w_value_q   <= x_op_q.recheck ? old_value_x[63:0] : x_cmp_value_q;
-      w_differs_q <= !equal_x;
+      w_value_q   <= x_cmp_value_q;
     end
     if (w_valid_q) begin
       p_row_addr_q <= w_op_q.row;
@@ -334,14 +320,14 @@ module fau_alu
   assign alu_store_watch_valid = w_valid_q && w_park_q;
   assign alu_store_watch = w_op_q.loc;
 
-  assign alu_egress_rsp_valid = w_valid_q && !w_op_q.recheck && !w_park_q;
+  assign alu_egress_rsp_valid = w_valid_q && !w_park_q;
   assign alu_egress_rsp.rid = w_op_q.rid;
   assign alu_egress_rsp.tag = w_op_q.tag;
   assign alu_egress_rsp.status = ST_OK;
   assign alu_egress_rsp.data = w_data_q;
 
   assign alu_sched_slot_ret = w_valid_q && w_park_q;
-  assign alu_sched_done_valid = w_valid_q && !w_op_q.recheck;
+  assign alu_sched_done_valid = w_valid_q;
   assign alu_sched_done_region = w_op_q.region;
 
   // the old row is compared in W, which keeps the compare out of the forwarding loop
@@ -349,11 +335,9 @@ module fau_alu
     assign changed_w[lane] = (w_row_q[32*lane+:32] != w_old_row_q[32*lane+:32]);
   end
 
-  assign alu_sync_evt_valid = w_valid_q && (w_op_q.recheck || w_park_q || w_watched_q);
-  assign alu_sync_evt.kind = w_op_q.recheck ? EV_RECHECK : (w_park_q ? EV_PARK : EV_WRITE);
+  assign alu_sync_evt_valid = w_valid_q && (w_park_q || w_watched_q);
+  assign alu_sync_evt.kind = w_park_q ? EV_PARK : EV_WRITE;
   assign alu_sync_evt.loc = w_op_q.loc;
-  assign alu_sync_evt.waiter = w_op_q.waiter;
-  assign alu_sync_evt.differs = w_differs_q;
   assign alu_sync_evt.rid = w_op_q.rid;
   assign alu_sync_evt.tag = w_op_q.tag;
   assign alu_sync_evt.size = w_op_q.size;
@@ -363,29 +347,9 @@ module fau_alu
   assign alu_sync_evt.timeout = w_op_q.timeout;
 
   // occupancy of R, D, X and W
-  assign alu_occ[0] = '{
-          valid: r_valid_q,
-          recheck: r_issue_q.recheck,
-          lte: r_issue_q.lte,
-          loc: r_issue_q.loc
-      };
-  assign alu_occ[1] = '{
-          valid: d_valid_q,
-          recheck: d_op_q.recheck,
-          lte: d_op_q.lte,
-          loc: d_op_q.loc
-      };
-  assign alu_occ[2] = '{
-          valid: x_valid_q,
-          recheck: x_op_q.recheck,
-          lte: x_op_q.lte,
-          loc: x_op_q.loc
-      };
-  assign alu_occ[3] = '{
-          valid: w_valid_q,
-          recheck: w_op_q.recheck,
-          lte: w_op_q.lte,
-          loc: w_op_q.loc
-      };
+  assign alu_occ[0] = '{valid: r_valid_q, lte: r_issue_q.lte, loc: r_issue_q.loc};
+  assign alu_occ[1] = '{valid: d_valid_q, lte: d_op_q.lte, loc: d_op_q.loc};
+  assign alu_occ[2] = '{valid: x_valid_q, lte: x_op_q.lte, loc: x_op_q.loc};
+  assign alu_occ[3] = '{valid: w_valid_q, lte: w_op_q.lte, loc: w_op_q.loc};
 
 endmodule

@@ -82,7 +82,7 @@ module fau_alu_exec
                             | ({32{(sel_min | sel_max) & ~take_a[k]}} & w);
   end
 
-  // equality for CAS, WAITNE and rechecks
+  // equality for CAS and WAITNE
   assign equal_lo = (word[31:0] == operand_a[31:0]);
   assign equal_hi = (word[63:32] == operand_a[63:32]);
   assign equal_other = (row[127:64] == operand_a_hi);

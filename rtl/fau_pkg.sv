@@ -58,7 +58,6 @@ package fau_pkg;
   parameter int unsigned ALU_RSP_SLOTS = 16;
   parameter int unsigned READY_DELAY = 16;
   parameter int unsigned ISSUE_BURST = 16;
-  parameter int unsigned RECHECK_FORCE = 32;
 
   // opcodes
   typedef enum logic [3:0] {
@@ -239,24 +238,20 @@ package fau_pkg;
     fau_loc_t         loc;
   } fau_lte_loc_t;
 
-  // scheduler to alu issue, also carries sync rechecks
+  // scheduler to alu issue
   typedef struct packed {
-    logic                recheck;
     logic [ENTRY_W-1:0]  entry;
     logic [LTE_W-1:0]    lte;
     fau_loc_t            loc;
     logic [1:0]          wordpair;
     logic [REGION_W-1:0] region;
-    logic [WAITER_W-1:0] waiter;
     fau_size_e           size;
     logic [5:0]          offset;
-    logic [63:0]         cmp;
   } fau_issue_t;
 
   // one alu stage, seen by scheduler drain and store victim choice
   typedef struct packed {
     logic             valid;
-    logic             recheck;
     logic [LTE_W-1:0] lte;
     fau_loc_t         loc;
   } fau_alu_occ_t;
@@ -308,19 +303,16 @@ package fau_pkg;
   } fau_line_beat_t;
 
   // synchronization events, in order through one queue
-  typedef enum logic [1:0] {
-    EV_PARK    = 2'd0,
-    EV_WRITE   = 2'd1,
-    EV_RECHECK = 2'd2
+  typedef enum logic {
+    EV_PARK  = 1'b0,
+    EV_WRITE = 1'b1
   } fau_evt_e;
 
-  // value is a park's compare value, a recheck's word or a write's new row, whose changed
-  // 32-bit lanes are marked in changed
+  // value is a park's compare value or a write's new row, whose changed 32-bit lanes are
+  // marked in changed
   typedef struct packed {
     fau_evt_e             kind;
     fau_loc_t             loc;
-    logic [WAITER_W-1:0]  waiter;
-    logic                 differs;
     logic [RID_W-1:0]     rid;
     logic [TAG_W-1:0]     tag;
     fau_size_e            size;

@@ -69,10 +69,7 @@ module fau_sched
     output fau_snp_res_e              sched_agent_snoop_res,
 
     // synchronization unit
-    input  logic       sync_sched_recheck_valid,
-    input  fau_issue_t sync_sched_recheck,
-    output logic       sched_sync_recheck_ready,
-    input  logic       sync_sched_throttle,
+    input logic sync_sched_throttle,
 
     // registers
     output logic [NUM_REGIONS-1:0] sched_regs_region_busy
@@ -108,8 +105,6 @@ module fau_sched
   logic                                        snoop_end_hit;
   logic      [      LTE_W-1:0]                 snoop_end_lte;
   logic      [    NUM_LTE-1:0]                 snoop_pin;
-  logic                                        snoop_block_valid;
-  fau_loc_t                                    snoop_block_loc;
   logic      [  NUM_BANKS-1:0]                 snoop_bank_hold;
   logic      [  NUM_BANKS-1:0]                 bank_hold;
   logic      [    NUM_LTE-1:0]                 lte_lookup;
@@ -187,8 +182,6 @@ module fau_sched
       .snoop_end_hit               (snoop_end_hit),
       .snoop_end_lte               (snoop_end_lte),
       .snoop_pin                   (snoop_pin),
-      .snoop_block_valid           (snoop_block_valid),
-      .snoop_block_loc             (snoop_block_loc),
       .snoop_bank_hold             (snoop_bank_hold),
       .store_sched_lookup_res_valid(store_sched_lookup_res_valid),
       .store_sched_lookup_res      (store_sched_lookup_res),
@@ -293,11 +286,6 @@ module fau_sched
       .alu_sched_slot_ret      (alu_sched_slot_ret),
       .egress_sched_slot_ret   (egress_sched_slot_ret),
       .sync_sched_throttle     (sync_sched_throttle),
-      .sync_sched_recheck_valid(sync_sched_recheck_valid),
-      .sync_sched_recheck      (sync_sched_recheck),
-      .sched_sync_recheck_ready(sched_sync_recheck_ready),
-      .snoop_block_valid       (snoop_block_valid),
-      .snoop_block_loc         (snoop_block_loc),
       .sched_alu_issue_valid   (sched_alu_issue_valid),
       .sched_alu_issue         (sched_alu_issue),
       .sched_ingress_rd_valid  (sched_ingress_rd_valid),

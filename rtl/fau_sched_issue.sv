@@ -20,12 +20,6 @@ module fau_sched_issue
     input logic                 egress_sched_slot_ret,
     input logic                 sync_sched_throttle,
 
-    input  logic       sync_sched_recheck_valid,
-    input  fau_issue_t sync_sched_recheck,
-    output logic       sched_sync_recheck_ready,
-    input  logic       snoop_block_valid,
-    input  fau_loc_t   snoop_block_loc,
-
     output logic                     sched_alu_issue_valid,
     output fau_issue_t               sched_alu_issue,
     output logic                     sched_ingress_rd_valid,
@@ -36,7 +30,6 @@ module fau_sched_issue
 
   localparam int unsigned SLOT_W = $clog2(ALU_RSP_SLOTS + 1);
   localparam int unsigned BURST_W = $clog2(ISSUE_BURST + 1);
-  localparam int unsigned WAIT_W = $clog2(RECHECK_FORCE + 1);
 
   logic                         i_valid_q;
   fau_issue_t                   i_q;
@@ -44,7 +37,6 @@ module fau_sched_issue
   logic           [  LTE_W-1:0] burst_lte_q;
   logic           [BURST_W-1:0] burst_count_q;
   logic                         newfill_last_q;
-  logic           [ WAIT_W-1:0] recheck_wait_q;
 
   logic                         i_load;
   logic                         slot_free;
@@ -59,11 +51,7 @@ module fau_sched_issue
   logic                         pick_held;
   // verilator lint_off UNUSEDSIGNAL
   fau_bank_addr_t               pick_bank;
-  fau_bank_addr_t               recheck_bank;
   // verilator lint_on UNUSEDSIGNAL
-  logic                         recheck_ok;
-  logic                         recheck_force;
-  logic                         recheck_take;
 
   // The stall only gates enables, to keep it off the line choice.
   assign i_load        = !i_valid_q || !alu_sched_stall;
@@ -118,17 +106,7 @@ module fau_sched_issue
   // update, so the hold only gates the commit like the stall does.
   assign pick_bank = fau_bank_of(pick_op.loc, pick_op.wordpair);
   assign pick_held = store_sched_bank_hold[pick_bank.bank];
-
-  // rechecks use idle slots and take one by force after waiting
-  assign recheck_bank = fau_bank_of(sync_sched_recheck.loc, sync_sched_recheck.wordpair);
-  assign recheck_ok    = sync_sched_recheck_valid && i_load && !sync_sched_throttle
-                         && !store_sched_bank_hold[recheck_bank.bank]
-                         && !(snoop_block_valid && (sync_sched_recheck.loc == snoop_block_loc));
-  assign recheck_force = (recheck_wait_q >= WAIT_W'(RECHECK_FORCE));
-  assign recheck_take = recheck_ok && (recheck_force || !(pick_valid && slot_free));
-  assign commit = pick_valid && slot_free && i_load && !recheck_take && !pick_held;
-
-  assign sched_sync_recheck_ready = recheck_take;
+  assign commit = pick_valid && slot_free && i_load && !pick_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,9 +115,8 @@ module fau_sched_issue
       burst_lte_q    <= '0;
       burst_count_q  <= BURST_W'(ISSUE_BURST);
       newfill_last_q <= 1'b0;
-      recheck_wait_q <= '0;
     end else begin
-      if (i_load) i_valid_q <= commit || recheck_take;
+      if (i_load) i_valid_q <= commit;
       slots_q <= slots_q + SLOT_W'(alu_sched_slot_ret) + SLOT_W'(egress_sched_slot_ret)
                  - SLOT_W'(commit);
       if (commit) begin
@@ -149,23 +126,18 @@ module fau_sched_issue
         else if ((burst_lte_q == commit_lte) && burst_keep) burst_count_q <= burst_count_q + 1'b1;
         else burst_count_q <= BURST_W'(1);
       end
-      if (recheck_take || !sync_sched_recheck_valid) recheck_wait_q <= '0;
-      else if (!recheck_force) recheck_wait_q <= recheck_wait_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (i_load) begin
-      i_q         <= recheck_take ? sync_sched_recheck : pick_op;
-      i_q.recheck <= recheck_take;
-    end
+    if (i_load) i_q <= pick_op;
   end
 
   assign sched_alu_issue_valid    = i_valid_q;
   assign sched_alu_issue          = i_q;
-  assign sched_ingress_rd_valid   = i_valid_q && !i_q.recheck;
+  assign sched_ingress_rd_valid   = i_valid_q;
   assign sched_ingress_rd_entry   = i_q.entry;
-  assign sched_ingress_free_valid = i_valid_q && !i_q.recheck && !alu_sched_stall;
+  assign sched_ingress_free_valid = i_valid_q && !alu_sched_stall;
   assign sched_ingress_free_entry = i_q.entry;
 
 endmodule

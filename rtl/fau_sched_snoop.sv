@@ -13,19 +13,17 @@ module fau_sched_snoop
     input logic [NUM_LTE-1:0] lte_ready,
     input logic [NUM_LTE-1:0] lte_closing,
 
-    output logic                     snoop_lookup_valid,
-    output logic     [    LTE_W-1:0] snoop_lookup_lte,
-    output logic                     snoop_alloc,
-    output logic                     snoop_stop_valid,
-    output logic     [    LTE_W-1:0] snoop_stop_lte,
-    output logic     [    WAY_W-1:0] snoop_stop_way,
-    output logic                     snoop_end_valid,
-    output logic                     snoop_end_hit,
-    output logic     [    LTE_W-1:0] snoop_end_lte,
-    output logic     [  NUM_LTE-1:0] snoop_pin,
-    output logic                     snoop_block_valid,
-    output fau_loc_t                 snoop_block_loc,
-    output logic     [NUM_BANKS-1:0] snoop_bank_hold,
+    output logic                 snoop_lookup_valid,
+    output logic [    LTE_W-1:0] snoop_lookup_lte,
+    output logic                 snoop_alloc,
+    output logic                 snoop_stop_valid,
+    output logic [    LTE_W-1:0] snoop_stop_lte,
+    output logic [    WAY_W-1:0] snoop_stop_way,
+    output logic                 snoop_end_valid,
+    output logic                 snoop_end_hit,
+    output logic [    LTE_W-1:0] snoop_end_lte,
+    output logic [  NUM_LTE-1:0] snoop_pin,
+    output logic [NUM_BANKS-1:0] snoop_bank_hold,
 
     // verilator lint_off UNUSEDSIGNAL
     input logic            store_sched_lookup_res_valid,
@@ -74,13 +72,11 @@ module fau_sched_snoop
   assign loc.set   = fau_set_of(snoop_line);
   assign loc.way   = way_q;
 
-  // drain by entry for ordinary ops and by location for rechecks
+  // drain by entry and by location
   always_comb begin
-    drained = !(i_valid && ((!i_issue.recheck && (i_issue.lte == target_q))
-                            || (i_issue.loc == loc)));
+    drained = !(i_valid && ((i_issue.lte == target_q) || (i_issue.loc == loc)));
     for (int s = 0; s < ALU_OCC_STAGES; s++) begin
-      if (alu_occ[s].valid && ((!alu_occ[s].recheck && (alu_occ[s].lte == target_q))
-                               || (alu_occ[s].loc == loc))) begin
+      if (alu_occ[s].valid && ((alu_occ[s].lte == target_q) || (alu_occ[s].loc == loc))) begin
         drained = 1'b0;
       end
     end
@@ -197,8 +193,6 @@ module fau_sched_snoop
   assign snoop_stop_lte = target_q;
   assign snoop_stop_way = way_q;
   assign snoop_end_lte = target_q;
-  assign snoop_block_valid = (state_q == SN_STOP) || (state_q == SN_DRAIN) || (state_q == SN_DATA);
-  assign snoop_block_loc = loc;
   assign snoop_bank_hold = bank_hold_q;
   assign sched_store_snoop.lte = target_q;
   assign sched_store_snoop.loc = loc;

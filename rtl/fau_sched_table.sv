@@ -237,9 +237,9 @@ module fau_sched_table
   // registered release or unpin reaches the store.
   always_comb begin
     busy_vec = '0;
-    if (i_valid && !i_issue.recheck) busy_vec[i_issue.lte] = 1'b1;
+    if (i_valid) busy_vec[i_issue.lte] = 1'b1;
     for (int s = 0; s < ALU_OCC_STAGES - 1; s++) begin
-      if (alu_occ[s].valid && !alu_occ[s].recheck) busy_vec[alu_occ[s].lte] = 1'b1;
+      if (alu_occ[s].valid) busy_vec[alu_occ[s].lte] = 1'b1;
     end
   end
 

@@ -88,12 +88,10 @@ module fau_sync
   logic          [        BAR_W-1:0] bar_reset_id_q;
   logic          [       USED_W-1:0] used_count_q;
 
-  // event queue, a recheck's waiter and result are not used since the unit sends no recheck
+  // event queue
   logic                              evq_head_valid;
   logic                              evq_head_lost;
-  /* verilator lint_off UNUSEDSIGNAL */
   fau_sync_evt_t                     evq_head;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                              evq_pop;
   logic                              evq_park_hit;
 

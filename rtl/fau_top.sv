@@ -274,12 +274,6 @@ module fau_top
       .sched_agent_snoop_ready       (sched_agent_snoop_ready),
       .sched_agent_snoop_res_valid   (sched_agent_snoop_res_valid),
       .sched_agent_snoop_res         (sched_agent_snoop_res),
-      // the synchronization unit wakes waiters from the writes and sends no recheck
-      .sync_sched_recheck_valid      (1'b0),
-      .sync_sched_recheck            ('0),
-      // verilator lint_off PINCONNECTEMPTY
-      .sched_sync_recheck_ready      (),
-      // verilator lint_on PINCONNECTEMPTY
       .sync_sched_throttle           (sync_sched_throttle),
       .sched_regs_region_busy        (sched_regs_region_busy)
   );

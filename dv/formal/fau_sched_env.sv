@@ -64,9 +64,6 @@ module fau_sched_env
   logic                                               sched_agent_snoop_ready;
   logic                                               sched_agent_snoop_res_valid;
   fau_snp_res_e                                       sched_agent_snoop_res;
-  logic                                               sync_sched_recheck_valid;
-  fau_issue_t                                         sync_sched_recheck;
-  logic                                               sched_sync_recheck_ready;
   logic                                               sync_sched_throttle;
   logic            [   NUM_REGIONS-1:0]               sched_regs_region_busy;
 
@@ -92,8 +89,6 @@ module fau_sched_env
   fau_alu_occ_t    [ALU_OCC_STAGES-1:0]               occ_q = '0;
   logic            [ALU_OCC_STAGES-1:0][REGION_W-1:0] occ_region_q = '0;
   logic            [        SLOT_W-1:0]               owed_q = '0;
-  logic                                               recheck_wait_q = 1'b0;
-  fau_issue_t                                         recheck_q = '0;
 
   logic                                               disp_take;
   logic                                               snoop_take;
@@ -102,7 +97,6 @@ module fau_sched_env
   logic                                               i_leave;
   logic                                               w_done;
   fau_disp_t                                          disp_new;
-  fau_issue_t                                         recheck_new;
   fau_lookup_e                                        res_kind;
 
   fau_sched u_dut (.*);
@@ -254,7 +248,7 @@ module fau_sched_env
   assign alu_sched_stall = choice.stall && occ_q[0].valid;
   assign alu_occ = occ_q;
   assign i_leave = sched_alu_issue_valid && !alu_sched_stall;
-  assign w_done = occ_q[3].valid && !occ_q[3].recheck;
+  assign w_done = occ_q[3].valid;
   assign alu_sched_done_valid = w_done;
   assign alu_sched_done_region = occ_region_q[3];
   assign alu_sched_slot_ret = w_done && choice.no_response;
@@ -271,34 +265,14 @@ module fau_sched_env
     end else begin
       occ_q[1] <= occ_q[0];
       occ_region_q[1] <= occ_region_q[0];
-      occ_q[0] <= '{
-          valid: i_leave,
-          recheck: sched_alu_issue.recheck,
-          lte: sched_alu_issue.lte,
-          loc: sched_alu_issue.loc
-      };
+      occ_q[0] <= '{valid: i_leave, lte: sched_alu_issue.lte, loc: sched_alu_issue.loc};
       occ_region_q[0] <= sched_alu_issue.region;
     end
     owed_q <= owed_q + SLOT_W'(w_done && !choice.no_response) - SLOT_W'(egress_sched_slot_ret);
   end
 
-  // synchronization unit: a recheck stays offered until taken
-  always_comb begin
-    recheck_new          = '0;
-    recheck_new.recheck  = 1'b1;
-    recheck_new.loc      = choice.recheck_loc;
-    recheck_new.wordpair = choice.recheck_wordpair;
-    recheck_new.lte      = choice.recheck_lte;
-  end
-
-  assign sync_sched_recheck_valid = recheck_wait_q || choice.recheck_valid;
-  assign sync_sched_recheck = recheck_wait_q ? recheck_q : recheck_new;
+  // synchronization unit
   assign sync_sched_throttle = choice.throttle;
-
-  always_ff @(posedge clk) begin
-    recheck_wait_q <= sync_sched_recheck_valid && !sched_sync_recheck_ready;
-    recheck_q      <= sync_sched_recheck;
-  end
 
   // line table and snoop sequencer states
   localparam int unsigned RESERVED = NUM_LTE - 1;
@@ -348,7 +322,7 @@ module fau_sched_env
               && (lookup_valid_q == '0) && !snoop_read_q && (release_open_q == '0)
               && !fold_open_q && (readown_open_q == '0) && (granted_q == '0)
               && (ack_window_q == '0) && (ack_open_q == '0) && !filled_q && (occ_q == '0)
-              && (owed_q == '0) && !recheck_wait_q);
+              && (owed_q == '0));
     end else begin
       assert (!queued[RESERVED]);
       assert (

@@ -45,10 +45,6 @@ package fau_sched_fv_pkg;
     logic                 egress_ret;
     logic                 rsp_ready;
     // synchronization unit
-    logic                 recheck_valid;
-    fau_loc_t             recheck_loc;
-    logic [1:0]           recheck_wordpair;
-    logic [LTE_W-1:0]     recheck_lte;
     logic                 throttle;
   } fau_sched_free_t;
 

@@ -1,19 +1,15 @@
 module fau_sched_progress
   import fau_pkg::*;
 (
-    input logic                     clk,
-    input logic     [    LTE_W-1:0] track_lte,
-    input logic     [  NUM_LTE-1:0] eligible,
-    input logic     [  NUM_LTE-1:0] fill,
-    input logic     [NUM_BANKS-1:0] bank_hold,
-    input logic                     stall,
-    input logic                     alu_slot_ret,
-    input logic                     egress_slot_ret,
-    input logic                     throttle,
-    input logic                     recheck_valid,
-    input fau_loc_t                 recheck_loc,
-    input logic                     snoop_block_valid,
-    input fau_loc_t                 snoop_block_loc
+    input logic                 clk,
+    input logic [    LTE_W-1:0] track_lte,
+    input logic [  NUM_LTE-1:0] eligible,
+    input logic [  NUM_LTE-1:0] fill,
+    input logic [NUM_BANKS-1:0] bank_hold,
+    input logic                 stall,
+    input logic                 alu_slot_ret,
+    input logic                 egress_slot_ret,
+    input logic                 throttle
 );
 
   localparam int unsigned RESERVED = NUM_LTE - 1;
@@ -24,8 +20,6 @@ module fau_sched_progress
   logic       [  LTE_W-1:0]               track_q = '0;
   logic       [NUM_LTE-1:0]               ack_need_q = '0;
   logic       [ SLOT_W-1:0]               out_q = '0;
-  logic                                   recheck_wait_q = 1'b0;
-  fau_issue_t                             recheck_q = '0;
   logic       [COUNT_W-1:0]               other_picks_q = '0;
   logic       [  LTE_W-1:0]               rr_others_q = '0;
   logic                                   rr_commit;
@@ -38,10 +32,6 @@ module fau_sched_progress
   fau_loc_t   [NUM_LTE-1:0]               lte_loc;
   logic                                   commit;
   logic       [  LTE_W-1:0]               commit_lte;
-  logic                                   sync_sched_recheck_valid;
-  fau_issue_t                             sync_sched_recheck;
-  fau_issue_t                             recheck_new;
-  logic                                   sched_sync_recheck_ready;
   logic                                   sched_alu_issue_valid;
   fau_issue_t                             sched_alu_issue;
   logic                                   alu_sched_stall;
@@ -91,21 +81,6 @@ module fau_sched_progress
     out_q <= out_q + SLOT_W'(commit) - SLOT_W'(alu_sched_slot_ret) - SLOT_W'(egress_sched_slot_ret);
   end
 
-  // synchronization unit: a recheck stays offered until taken
-  always_comb begin
-    recheck_new         = '0;
-    recheck_new.recheck = 1'b1;
-    recheck_new.loc     = recheck_loc;
-  end
-
-  assign sync_sched_recheck_valid = rst_n && (recheck_wait_q || recheck_valid);
-  assign sync_sched_recheck = recheck_wait_q ? recheck_q : recheck_new;
-
-  always_ff @(posedge clk) begin
-    recheck_wait_q <= sync_sched_recheck_valid && !sched_sync_recheck_ready;
-    recheck_q      <= sync_sched_recheck;
-  end
-
   fau_sched_issue u_issue (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -123,11 +98,6 @@ module fau_sched_progress
       .alu_sched_slot_ret      (alu_sched_slot_ret),
       .egress_sched_slot_ret   (egress_sched_slot_ret),
       .sync_sched_throttle     (throttle),
-      .sync_sched_recheck_valid(sync_sched_recheck_valid),
-      .sync_sched_recheck      (sync_sched_recheck),
-      .sched_sync_recheck_ready(sched_sync_recheck_ready),
-      .snoop_block_valid       (snoop_block_valid),
-      .snoop_block_loc         (snoop_block_loc),
       .sched_alu_issue_valid   (sched_alu_issue_valid),
       .sched_alu_issue         (sched_alu_issue),
       .sched_ingress_rd_valid  (sched_ingress_rd_valid),
@@ -184,14 +154,14 @@ module fau_sched_progress
               || ((u_issue.u_line_arb.mask_q | (u_issue.u_line_arb.mask_q - 1'b1)) == '1));
       assert (int'(rr_others_q) + ahead(u_issue.u_line_arb.mask_q, track_q) <= NUM_LTE - 2);
       // an eligible line issues in every cycle that the alu, a slot, the
-      // synchronization unit and the bank of its head allow, except for a
-      // forced recheck, and never into a held bank
+      // synchronization unit and the bank of its head allow, and never into
+      // a held bank
       if ((eligible != '0) && !throttle && (u_issue.slots_q != '0)
           && (!sched_alu_issue_valid || !alu_sched_stall)
           && !bank_hold[fau_bank_of(
               u_issue.pick_op.loc, u_issue.pick_op.wordpair
           ).bank]) begin
-        assert (commit || (sched_sync_recheck_ready && u_issue.recheck_force));
+        assert (commit);
       end
       if (commit)
         assert (!bank_hold[fau_bank_of(lte_loc[commit_lte], head_offset[commit_lte][5:4]).bank]);

@@ -32,7 +32,6 @@ module fau_sched_state
   always_comb begin
     ops[0] = '{
         valid: u_env.sched_alu_issue_valid,
-        recheck: u_env.sched_alu_issue.recheck,
         lte: u_env.sched_alu_issue.lte,
         loc: u_env.sched_alu_issue.loc
     };
@@ -48,11 +47,11 @@ module fau_sched_state
       // in DATA the snooped line has no op left
       if (snoop_state == SN_DATA) begin
         for (int s = 0; s <= ALU_OCC_STAGES; s++) begin
-          if (ops[s].valid && !ops[s].recheck) assert (ops[s].lte != snoop_target);
+          if (ops[s].valid) assert (ops[s].lte != snoop_target);
         end
       end
       for (int s = 0; s <= ALU_OCC_STAGES; s++) begin
-        if (ops[s].valid && !ops[s].recheck) begin
+        if (ops[s].valid) begin
           assert ((state[ops[s].lte] == S_READY) || (state[ops[s].lte] == S_SNOOPED));
           assert (lte_loc[ops[s].lte] == ops[s].loc);
           if (state[ops[s].lte] == S_SNOOPED) begin

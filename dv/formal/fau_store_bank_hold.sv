@@ -185,8 +185,7 @@ module fau_store_bank_hold
         assume (sched_alu_issue_valid && sched_alu_issue == issue_q);
         else if (sched_alu_issue_valid) assume (!hold_q[issue_bank.bank]);
     end
-    if (sched_alu_issue_valid && !sched_alu_issue.recheck)
-      assume (ingress_alu_rd_flit.hdr.opcode <= OP_WAITNE);
+    if (sched_alu_issue_valid) assume (ingress_alu_rd_flit.hdr.opcode <= OP_WAITNE);
   end
 
   // the outbound path announces its snoop read one cycle ahead

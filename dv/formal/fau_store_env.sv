@@ -470,10 +470,10 @@ module fau_store_env
     end
   end
 
-  assign alu_occ[0] = '{valid: r_q.valid, recheck: 1'b0, lte: r_q.lte, loc: r_q.loc};
-  assign alu_occ[1] = '{valid: d_q.valid, recheck: 1'b0, lte: d_q.lte, loc: d_q.loc};
-  assign alu_occ[2] = '{valid: x_q.valid, recheck: 1'b0, lte: x_q.lte, loc: x_q.loc};
-  assign alu_occ[3] = '{valid: w_q.valid, recheck: 1'b0, lte: w_q.lte, loc: w_q.loc};
+  assign alu_occ[0] = '{valid: r_q.valid, lte: r_q.lte, loc: r_q.loc};
+  assign alu_occ[1] = '{valid: d_q.valid, lte: d_q.lte, loc: d_q.loc};
+  assign alu_occ[2] = '{valid: x_q.valid, lte: x_q.lte, loc: x_q.loc};
+  assign alu_occ[3] = '{valid: w_q.valid, lte: w_q.lte, loc: w_q.loc};
 
   assign alu_store_rd_valid = r_q.valid && r_q.read;
   assign alu_store_rd_addr = fau_bank_of(r_q.loc, r_q.wordpair);

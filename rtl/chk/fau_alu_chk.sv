@@ -167,18 +167,12 @@ module fau_alu_chk
     alu_sched_slot_ret |-> alu_store_watch_valid && alu_sync_evt_valid && alu_sync_evt_kind == EV_PARK
                            && alu_store_watch == alu_occ[3].loc && alu_sync_evt_loc == alu_occ[3].loc);
 
-  a_recheck_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    w_valid_q && alu_occ[3].recheck
-    |-> alu_sync_evt_valid && alu_sync_evt_kind == EV_RECHECK && !alu_egress_rsp_valid
-        && !alu_store_wr_valid && !alu_sched_slot_ret);
-
   a_write_event :
   assert property (@(posedge clk) disable iff (!rst_n)
     alu_sync_evt_valid && alu_sync_evt_kind == EV_WRITE
     |-> alu_store_wr_valid && alu_sync_evt_loc == alu_store_wr_loc);
 
-  // writes come from W only, never from a park or a recheck
+  // writes come from W only, never from a park
   a_write_from_w :
   assert property (@(posedge clk) disable iff (!rst_n)
     alu_store_wr_valid |-> w_valid_q && w_write_q && !w_park_q && alu_store_wr_loc == alu_occ[3].loc);

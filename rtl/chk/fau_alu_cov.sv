@@ -7,7 +7,6 @@ module fau_alu_cov
     input logic       rst_n,
     input logic       x_valid_q,
     input logic       x_forward_q,
-    input logic       x_recheck,
     input logic [5:0] x_offset,
     input logic [5:0] w_offset,
     input logic       x_cas,
@@ -37,7 +36,7 @@ module fau_alu_cov
 
   cas_q_upper_half_fail :
   cover property (@(posedge clk) disable iff (!rst_n)
-    x_valid_q && !x_recheck && x_cas && x_quad && equal_lo && equal_hi && !equal_other);
+    x_valid_q && x_cas && x_quad && equal_lo && equal_hi && !equal_other);
 
 endmodule
 
@@ -46,7 +45,6 @@ bind fau_alu fau_alu_cov u_fau_alu_cov (
     .rst_n      (rst_n),
     .x_valid_q  (x_valid_q),
     .x_forward_q(x_forward_q),
-    .x_recheck  (x_op_q.recheck),
     .x_offset   (x_op_q.offset),
     .w_offset   (w_op_q.offset),
     .x_cas      (x_ctl_q.is_cas),

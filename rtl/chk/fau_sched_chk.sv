@@ -97,8 +97,6 @@ module fau_sched_chk
     input logic                                  rr_used,
     input logic     [  NUM_LTE-1:0]              lte_queued,
     input logic                                  throttle,
-    input logic                                  recheck_take,
-    input logic                                  recheck_force,
     input logic     [NUM_BANKS-1:0]              store_bank_hold,
     input logic     [   BANK_W-1:0]              pick_bank
 );
@@ -157,11 +155,9 @@ module fau_sched_chk
   // ops of each entry in stage I or in the alu
   always_comb begin
     release_busy = '0;
-    if (sched_alu_issue_valid && !sched_alu_issue.recheck) begin
-      release_busy[sched_alu_issue.lte] = 1'b1;
-    end
+    if (sched_alu_issue_valid) release_busy[sched_alu_issue.lte] = 1'b1;
     for (int s = 0; s < ALU_OCC_STAGES; s++) begin
-      if (alu_occ[s].valid && !alu_occ[s].recheck) release_busy[alu_occ[s].lte] = 1'b1;
+      if (alu_occ[s].valid) release_busy[alu_occ[s].lte] = 1'b1;
     end
   end
 
@@ -208,7 +204,7 @@ module fau_sched_chk
     req_valid && req_match[RESERVED] |-> !action_fire);
   assert property (@(posedge clk) disable iff (!rst_n) !eligible[RESERVED]);
   assert property (@(posedge clk) disable iff (!rst_n)
-    sched_alu_issue_valid && !sched_alu_issue.recheck |-> sched_alu_issue.lte != LTE_W'(RESERVED));
+    sched_alu_issue_valid |-> sched_alu_issue.lte != LTE_W'(RESERVED));
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_agent_readown_valid |-> sched_agent_readown.lte != LTE_W'(RESERVED));
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -230,8 +226,7 @@ module fau_sched_chk
     sched_store_release_valid |-> !release_busy[sched_store_release.lte]);
   for (genvar s = 0; s < ALU_OCC_STAGES; s++) begin : g_unpin
     assert property (@(posedge clk) disable iff (!rst_n)
-      sched_store_unpin_valid && alu_occ[s].valid && !alu_occ[s].recheck
-      |-> alu_occ[s].loc != sched_store_unpin);
+      sched_store_unpin_valid && alu_occ[s].valid |-> alu_occ[s].loc != sched_store_unpin);
   end
 
   // an activation result finds its entry in lookup
@@ -312,12 +307,7 @@ module fau_sched_chk
 
   // ops in flight keep their line ready, or snooped while it drains
   always_comb begin
-    ops[0] = '{
-        valid: sched_alu_issue_valid,
-        recheck: sched_alu_issue.recheck,
-        lte: sched_alu_issue.lte,
-        loc: sched_alu_issue.loc
-    };
+    ops[0] = '{valid: sched_alu_issue_valid, lte: sched_alu_issue.lte, loc: sched_alu_issue.loc};
     for (int s = 0; s < ALU_OCC_STAGES; s++) ops[s+1] = alu_occ[s];
     for (int s = 0; s <= ALU_OCC_STAGES; s++) begin
       op_line_ok[s] = (lte_loc[ops[s].lte] == ops[s].loc)
@@ -329,8 +319,7 @@ module fau_sched_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> lte_state[commit_lte] == S_READY);
   for (genvar s = 0; s <= ALU_OCC_STAGES; s++) begin : g_op
-    assert property (@(posedge clk) disable iff (!rst_n)
-      ops[s].valid && !ops[s].recheck |-> op_line_ok[s]);
+    assert property (@(posedge clk) disable iff (!rst_n) ops[s].valid |-> op_line_ok[s]);
   end
 
   // issue progress
@@ -353,10 +342,10 @@ module fau_sched_chk
   end
 
   // an eligible line issues whenever the alu, a slot, the synchronization
-  // unit and the bank of the chosen head allow, except for a forced recheck
+  // unit and the bank of the chosen head allow
   assert property (@(posedge clk) disable iff (!rst_n)
     (eligible != '0) && !throttle && (issue_slots != '0) && !(sched_alu_issue_valid && alu_sched_stall)
-    && !store_bank_hold[pick_bank] |-> commit || (recheck_take && recheck_force));
+    && !store_bank_hold[pick_bank] |-> commit);
 
   // no op issues to a bank held in its pick cycle
   logic [NUM_BANKS-1:0] bank_hold_past_q;
@@ -364,7 +353,7 @@ module fau_sched_chk
   always_ff @(posedge clk) bank_hold_past_q <= store_bank_hold;
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    commit |=> sched_alu_issue_valid && !sched_alu_issue.recheck
+    commit |=> sched_alu_issue_valid
                && !bank_hold_past_q[fau_bank_of(
       sched_alu_issue.loc, sched_alu_issue.wordpair
   ).bank]);
@@ -489,8 +478,6 @@ bind fau_sched fau_sched_chk #(
     .rr_used(u_issue.rr_used),
     .lte_queued(u_table.queued_q),
     .throttle(sync_sched_throttle),
-    .recheck_take(sched_sync_recheck_ready),
-    .recheck_force(u_issue.recheck_force),
     .store_bank_hold(store_sched_bank_hold),
     .pick_bank(u_issue.pick_bank.bank)
 );

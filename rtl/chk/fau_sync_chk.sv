@@ -7,41 +7,40 @@ module fau_sync_chk
     localparam int unsigned EVQ_CNT_W = $clog2(EVQ_DEPTH + 1),
     localparam int unsigned BUFFER_W = $clog2(WAKE_BUFFERS)
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             alu_sync_evt_valid,
-    input fau_sync_evt_t                    alu_sync_evt,
-    input logic                             store_sync_loss_valid,
-    input fau_loc_t                         store_sync_loss,
-    input logic                             sync_store_loss_ready,
-    input logic                             ingress_sync_bar_valid,
-    input fau_bar_req_t                     ingress_sync_bar,
-    input logic                             sync_ingress_bar_ready,
-    input logic                             bar_ram,
-    input logic                             free_valid_q,
-    input logic          [   EVQ_CNT_W-1:0] evq_count_q,
-    input logic                             sync_egress_rsp_valid,
-    input logic                             egress_sync_rsp_ready,
-    input fau_rsp_t                         sync_egress_rsp,
-    input logic                             lane_q,
-    input logic                             rsp_push_ready,
-    input logic                             rsp_push_wake,
-    input fau_rsp_t                         rsp_push,
-    input logic          [            63:0] rsp_push_cmp,
-    input logic          [ NUM_WAITERS-1:0] entry_valid,
-    input logic          [ NUM_WAITERS-1:0] entry_answer,
-    input logic          [ NUM_WAITERS-1:0] entry_wake,
-    input logic                             alloc_go,
-    input logic          [    WAITER_W-1:0] free_idx_q,
-    input logic                             free_go,
-    input logic          [    WAITER_W-1:0] free_entry,
-    input logic          [    BUFFER_W-1:0] free_buffer,
-    input logic                             answer_go,
-    input logic                             wake_go,
-    input logic          [ NUM_WAITERS-1:0] wake_hit,
-    input logic          [    BUFFER_W-1:0] wake_buffer,
-    input logic                             ev_hold,
-    input logic          [WAKE_BUFFERS-1:0] buffer_busy
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            alu_sync_evt_valid,
+    input logic                            store_sync_loss_valid,
+    input fau_loc_t                        store_sync_loss,
+    input logic                            sync_store_loss_ready,
+    input logic                            ingress_sync_bar_valid,
+    input fau_bar_req_t                    ingress_sync_bar,
+    input logic                            sync_ingress_bar_ready,
+    input logic                            bar_ram,
+    input logic                            free_valid_q,
+    input logic         [   EVQ_CNT_W-1:0] evq_count_q,
+    input logic                            sync_egress_rsp_valid,
+    input logic                            egress_sync_rsp_ready,
+    input fau_rsp_t                        sync_egress_rsp,
+    input logic                            lane_q,
+    input logic                            rsp_push_ready,
+    input logic                            rsp_push_wake,
+    input fau_rsp_t                        rsp_push,
+    input logic         [            63:0] rsp_push_cmp,
+    input logic         [ NUM_WAITERS-1:0] entry_valid,
+    input logic         [ NUM_WAITERS-1:0] entry_answer,
+    input logic         [ NUM_WAITERS-1:0] entry_wake,
+    input logic                            alloc_go,
+    input logic         [    WAITER_W-1:0] free_idx_q,
+    input logic                            free_go,
+    input logic         [    WAITER_W-1:0] free_entry,
+    input logic         [    BUFFER_W-1:0] free_buffer,
+    input logic                            answer_go,
+    input logic                            wake_go,
+    input logic         [ NUM_WAITERS-1:0] wake_hit,
+    input logic         [    BUFFER_W-1:0] wake_buffer,
+    input logic                            ev_hold,
+    input logic         [WAKE_BUFFERS-1:0] buffer_busy
 );
 
   logic        [NUM_WAITERS-1:0] live_q;
@@ -131,11 +130,6 @@ module fau_sync_chk
   a_answer_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (entry_answer & ~entry_valid) == '0);
 
-  // wakes by writes, the unit issues no recheck
-  a_no_recheck_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    alu_sync_evt_valid |-> alu_sync_evt.kind != EV_RECHECK);
-
   a_wake_buffer_free :
   assert property (@(posedge clk) disable iff (!rst_n) wake_go |-> buffer_refs_q[wake_buffer] == 0);
 
@@ -168,7 +162,6 @@ bind fau_sync fau_sync_chk u_fau_sync_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .alu_sync_evt_valid    (alu_sync_evt_valid),
-    .alu_sync_evt          (alu_sync_evt),
     .store_sync_loss_valid (store_sync_loss_valid),
     .store_sync_loss       (store_sync_loss),
     .sync_store_loss_ready (sync_store_loss_ready),

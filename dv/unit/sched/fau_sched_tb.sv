@@ -24,7 +24,6 @@ module fau_sched_tb;
     CV_REFILL,
     CV_RESERVED_WAIT,
     CV_MERGE_QUEUED,
-    CV_RECHECK_FORCE,
     CV_DEEP_SNOOP,
     CV_FILL_STREAM,
     CV_SNOOP_GONE,
@@ -103,9 +102,6 @@ module fau_sched_tb;
   logic                                 sched_agent_snoop_ready;
   logic                                 sched_agent_snoop_res_valid;
   fau_snp_res_e                         sched_agent_snoop_res;
-  logic                                 sync_sched_recheck_valid;
-  fau_issue_t                           sync_sched_recheck;
-  logic                                 sched_sync_recheck_ready;
   logic                                 sync_sched_throttle;
   logic            [   NUM_REGIONS-1:0] sched_regs_region_busy;
 
@@ -125,7 +121,6 @@ module fau_sched_tb;
   int                             snoop_idx;
   int                             hot_lines;
   int                             errors;
-  int                             forced_total;
   int                             cov           [      NUM_CV];
   logic                           refill_wait   [     NUM_LTE];
   int                             cycle;
@@ -184,7 +179,6 @@ module fau_sched_tb;
   int           issue_count;
   int           first_issue;
   int           last_issue;
-  int           rechecks;
 
   typedef struct {
     int           due;
@@ -235,12 +229,9 @@ module fau_sched_tb;
 
   function automatic bit op_of_line_busy(logic [LINE_W-1:0] line);
     int idx = line_index(line);
-    if (sched_alu_issue_valid && !sched_alu_issue.recheck
-        && (req_line[sched_alu_issue.entry] == idx)) begin
-      return 1'b1;
-    end
+    if (sched_alu_issue_valid && (req_line[sched_alu_issue.entry] == idx)) return 1'b1;
     for (int s = 0; s < ALU_OCC_STAGES; s++) begin
-      if (occ[s].valid && !occ[s].recheck && (occ_line[s] == idx)) return 1'b1;
+      if (occ[s].valid && (occ_line[s] == idx)) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -364,7 +355,6 @@ module fau_sched_tb;
     issue_count = 0;
     first_issue = -1;
     last_issue = -1;
-    rechecks = 0;
     last_progress = 0;
     cycle = 0;
     foreach (cov[i]) cov[i] = 0;
@@ -396,8 +386,6 @@ module fau_sched_tb;
     agent_sched_ack_done_lte <= '0;
     agent_sched_snoop_valid <= 1'b0;
     agent_sched_snoop_line <= '0;
-    sync_sched_recheck_valid <= 1'b0;
-    sync_sched_recheck <= '0;
     sync_sched_throttle <= 1'b0;
   endtask
 
@@ -408,12 +396,7 @@ module fau_sched_tb;
     if (sc == SC_DEEP_SNOOP) return (cv == CV_DEEP_SNOOP);
     if (sc == SC_FILL_STREAM) return (cv == CV_FILL_STREAM);
     if (sc == SC_SNOOP_RELEASE) return (cv == CV_SNOOP_GONE);
-    if ((cv == CV_DEEP_SNOOP) || (cv == CV_FILL_STREAM) || (cv == CV_SNOOP_GONE)) return 1'b0;
-    // with fewer entries than the force wait, a forced recheck needs a long run of
-    // dispatches, so the reduced build checks it once over all scenarios
-    if ((cv == CV_RECHECK_FORCE) && (NUM_ENTRIES < RECHECK_FORCE)) return 1'b0;
-    // few lines compete in the snoop scenario, so rechecks rarely wait long
-    return !((sc == SC_SNOOP) && (cv == CV_RECHECK_FORCE));
+    return !((cv == CV_DEEP_SNOOP) || (cv == CV_FILL_STREAM) || (cv == CV_SNOOP_GONE));
   endfunction
 
   task automatic run_scenario(scenario_e sc, int seed);
@@ -539,10 +522,9 @@ module fau_sched_tb;
       end
     end
     $write("\n");
-    forced_total += cov[CV_RECHECK_FORCE];
     $display(
-        "%s scenario %s seed %0d: %0d requests, %0d merged, %0d rechecks, %0d snoops, max snoop answer %0d cycles, %0d cycles",
-        (errors == errors_before) ? "PASS" : "FAIL", sc.name(), seed, completed, merged, rechecks,
+        "%s scenario %s seed %0d: %0d requests, %0d merged, %0d snoops, max snoop answer %0d cycles, %0d cycles",
+        (errors == errors_before) ? "PASS" : "FAIL", sc.name(), seed, completed, merged,
         snoop_count, snoop_max, cycle);
   endtask
 
@@ -563,7 +545,6 @@ module fau_sched_tb;
         SC_SNOOP_RELEASE
     };
     errors = 0;
-    forced_total = 0;
     drive_idle();
     foreach (scs[s]) begin
       foreach (seeds[k]) begin
@@ -572,10 +553,6 @@ module fau_sched_tb;
         if (errors == errs_before) passed++;
         else failed++;
       end
-    end
-    if ((NUM_ENTRIES < RECHECK_FORCE) && (forced_total == 0)) begin
-      $display("ERROR: CV_RECHECK_FORCE never happened in any scenario");
-      failed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit test failed");

@@ -21,7 +21,6 @@ task automatic step();
 
   // requests held behind the reserved entry, seen inside the dut
   if (u_dut.req_valid && u_dut.req_match[RESERVED]) cov[CV_RESERVED_WAIT]++;
-  if (u_dut.u_issue.recheck_force && sched_sync_recheck_ready) cov[CV_RECHECK_FORCE]++;
   if (u_dut.snoop_end_valid && !u_dut.snoop_end_hit && (u_dut.snoop_end_lte != LTE_W'(RESERVED))
       && (u_dut.u_table.app_vec[u_dut.snoop_end_lte]
           || (store_sched_release_done_valid
@@ -82,63 +81,56 @@ task automatic step();
   egress_sched_rsp_ready <= chance(80);
 
   // stage I
-  if (sched_alu_issue_valid && !sched_alu_issue.recheck) begin
-    lte_first_op[sched_alu_issue.lte] = 1'b0;
-  end
+  if (sched_alu_issue_valid) lte_first_op[sched_alu_issue.lte] = 1'b0;
   leave  = sched_alu_issue_valid && !stall_now;
   i_op   = '0;
   i_line = -1;
-  if (sched_ingress_rd_valid != (sched_alu_issue_valid && !sched_alu_issue.recheck)
+  if (sched_ingress_rd_valid != sched_alu_issue_valid
         || (sched_ingress_rd_valid && (sched_ingress_rd_entry != sched_alu_issue.entry))) begin
     fail("request buffer read does not follow stage I");
   end
-  if (sched_ingress_free_valid != (leave && !sched_alu_issue.recheck)
+  if (sched_ingress_free_valid != leave
         || (sched_ingress_free_valid && (sched_ingress_free_entry != sched_alu_issue.entry))) begin
     fail("entry free does not follow stage I");
   end
   if (leave) begin
+    int e = int'(sched_alu_issue.entry);
     i_op.valid = 1'b1;
-    i_op.recheck = sched_alu_issue.recheck;
     i_op.lte = sched_alu_issue.lte;
     i_op.loc = sched_alu_issue.loc;
-    if (sched_alu_issue.recheck) begin
-      rechecks++;
+    i_line = req_line[e];
+    set = int'(sched_alu_issue.loc.set);
+    w = int'(sched_alu_issue.loc.way);
+    if (!in_use[e]) fail($sformatf("issue of idle entry %0d", e));
+    else if (line_order[i_line].size() == 0 || line_order[i_line][0] != e) begin
+      fail($sformatf("entry %0d of line %0d issued out of order", e, i_line));
     end else begin
-      int e = int'(sched_alu_issue.entry);
-      i_line = req_line[e];
-      set = int'(sched_alu_issue.loc.set);
-      w = int'(sched_alu_issue.loc.way);
-      if (!in_use[e]) fail($sformatf("issue of idle entry %0d", e));
-      else if (line_order[i_line].size() == 0 || line_order[i_line][0] != e) begin
-        fail($sformatf("entry %0d of line %0d issued out of order", e, i_line));
-      end else begin
-        void'(line_order[i_line].pop_front());
-      end
-      if (sched_alu_issue.lte == LTE_W'(RESERVED)) fail("issue from the reserved entry");
-      if (!way_valid[set][w] || (way_line[set][w] != line_addr(
-              i_line
-          )) || (way_evict[set][w] != 0) || way_partial[set][w]) begin
-        fail($sformatf(
-             "entry %0d issued on line %0d without it resident at %0d/%0d", e, i_line, set, w));
-      end
-      if ((sched_alu_issue.offset != req_offset[e]) || (sched_alu_issue.size != req_size[e])
-            || (sched_alu_issue.region != req_region[e])
-            || (sched_alu_issue.wordpair != req_offset[e][5:4])) begin
-        fail("issue fields");
-      end
-      in_use[e] = 1'b0;
-      slots_out++;
-      if (slots_out > int'(ALU_RSP_SLOTS)) fail("more ops issued than egress slots");
-      issue_count++;
-      if (first_issue < 0) first_issue = cycle;
-      last_issue = cycle;
+      void'(line_order[i_line].pop_front());
     end
+    if (sched_alu_issue.lte == LTE_W'(RESERVED)) fail("issue from the reserved entry");
+    if (!way_valid[set][w] || (way_line[set][w] != line_addr(
+            i_line
+        )) || (way_evict[set][w] != 0) || way_partial[set][w]) begin
+      fail($sformatf(
+           "entry %0d issued on line %0d without it resident at %0d/%0d", e, i_line, set, w));
+    end
+    if ((sched_alu_issue.offset != req_offset[e]) || (sched_alu_issue.size != req_size[e])
+          || (sched_alu_issue.region != req_region[e])
+          || (sched_alu_issue.wordpair != req_offset[e][5:4])) begin
+      fail("issue fields");
+    end
+    in_use[e] = 1'b0;
+    slots_out++;
+    if (slots_out > int'(ALU_RSP_SLOTS)) fail("more ops issued than egress slots");
+    issue_count++;
+    if (first_issue < 0) first_issue = cycle;
+    last_issue = cycle;
   end
 
   // alu stages R, D, X, W; a stall holds R and I
   alu_sched_done_valid <= 1'b0;
   alu_sched_slot_ret   <= 1'b0;
-  if (occ[3].valid && !occ[3].recheck) begin
+  if (occ[3].valid) begin
     completed++;
     last_progress = cycle;
     region_count[occ_region[3]]--;
@@ -165,7 +157,7 @@ task automatic step();
     occ_line[0] = i_line;
     occ_region[0] = int'(sched_alu_issue.region);
   end
-  if (occ[3].valid && !occ[3].recheck) begin
+  if (occ[3].valid) begin
     alu_sched_done_valid  <= 1'b1;
     alu_sched_done_region <= REGION_W'(occ_region[3]);
   end
@@ -360,20 +352,6 @@ task automatic step();
     end
   end
 
-  // rechecks of resident locations
-  if (sync_sched_recheck_valid && sched_sync_recheck_ready) sync_sched_recheck_valid <= 1'b0;
-  if (!sync_sched_recheck_valid && (scenario != SC_HOT) && (scenario != SC_FILL_STREAM)
-      && chance(2)) begin
-    fau_issue_t rc;
-    rc = '0;
-    rc.recheck = 1'b1;
-    rc.loc.set = SET_W'($urandom_range(NUM_SETS_TB - 1));
-    rc.loc.way = WAY_W'($urandom_range(NUM_WAYS - 1));
-    rc.wordpair = 2'($urandom_range(3));
-    rc.lte = LTE_W'($urandom_range(NUM_LTE - 1));
-    sync_sched_recheck_valid <= 1'b1;
-    sync_sched_recheck <= rc;
-  end
   sync_sched_throttle <= (scenario != SC_HOT) && (scenario != SC_FILL_STREAM) && chance(3);
 
   // new dispatch

@@ -67,7 +67,6 @@ module fau_store_tb;
 
   typedef struct packed {
     logic             valid;
-    logic             recheck;
     logic             read;
     logic             write;
     logic [LTE_W-1:0] lte;
@@ -313,7 +312,7 @@ module fau_store_tb;
   // stimulus controls
   bit                          fold_out;
   int                          fold_entry;
-  int                          fold_queue        [       $];
+  int                          fold_queue        [      $];
   bit           [NUM_LOCS-1:0] model_partial;
   int unsigned                 merges = 0;
   int unsigned                 snoop_start = 0;
@@ -321,12 +320,11 @@ module fau_store_tb;
   int unsigned                 snoop_worst = 0;
   bit                          snoop_seen = 1'b1;
   bit                          directed_on;
-  directed_t                   directed          [       $];
-  int unsigned                 last_lookup       [NUM_SETS];
-  int unsigned                 filled_sent       [ NUM_LTE];
+  directed_t                   directed          [      $];
+  int unsigned                 filled_sent       [NUM_LTE];
   bit                          stimulus_on;
   int                          hot_entry;
-  int                          pair_entry        [       2];
+  int                          pair_entry        [      2];
   logic         [         1:0] pair_wordpair;
   int unsigned                 pair_turn;
   int unsigned                 pair_last;
@@ -338,7 +336,7 @@ module fau_store_tb;
   int unsigned                 writebacks;
   int unsigned                 snoop_hits;
   int unsigned                 snoop_misses;
-  fau_loc_t                    unpin_queue       [       $];
+  fau_loc_t                    unpin_queue       [      $];
 
   task automatic clear_inputs();
     sched_store_lookup_valid  = 1'b0;
@@ -749,7 +747,7 @@ module fau_store_tb;
   function automatic void alu_advance();
     bit r_moves;
     r_moves = alu_r.valid && (!alu_r.read || store_alu_rd_gnt);
-    if (alu_w.valid && !alu_w.recheck) entries[alu_w.lte].ops--;
+    if (alu_w.valid) entries[alu_w.lte].ops--;
     alu_w = alu_x;
     alu_x = alu_d;
     alu_d = '0;
@@ -787,7 +785,6 @@ module fau_store_tb;
         op.write = ($urandom_range(0, 1) == 0);
         op.read = !op.write;
       end
-      op.recheck = 1'b0;
       if (e >= 0 && ($urandom_range(0, 3) != 0 || hot_entry >= 0 || pair_entry[0] >= 0)) begin
         op.valid = 1'b1;
         op.lte   = LTE_W'(e);
@@ -802,22 +799,6 @@ module fau_store_tb;
             pair_ops++;
           end
         end
-      end else if (hot_entry < 0 && pair_entry[0] < 0 && $urandom_range(0, 3) == 0) begin
-        int unsigned i;
-        // a recheck reads an idle resident line, which only alu_occ protects
-        i = int'(fau_set_of(pick_line())) * NUM_WAYS + $urandom_range(0, NUM_WAYS - 1);
-        if (model[i].valid && !model[i].pinned && !model[i].evict && !model_partial[i]
-            && cycle - last_lookup[i/NUM_WAYS] > 3) begin
-          op.valid    = 1'b1;
-          op.recheck  = 1'b1;
-          op.read     = 1'b1;
-          op.write    = 1'b0;
-          op.lte      = '0;
-          op.loc      = loc_of(i);
-          op.wordpair = 2'($urandom_range(0, 3));
-          op.data     = '0;
-          alu_r       = op;
-        end
       end
     end
     alu_store_rd_valid = alu_r.valid && alu_r.read;
@@ -826,30 +807,10 @@ module fau_store_tb;
     alu_store_wr.addr = fau_bank_of(alu_w.loc, alu_w.wordpair);
     alu_store_wr.loc = alu_w.loc;
     alu_store_wr.data = alu_w.data;
-    alu_occ[0] = '{
-        valid: alu_r.valid,
-        recheck: alu_r.recheck,
-        lte: LTE_W'(alu_r.lte),
-        loc: alu_r.loc
-    };
-    alu_occ[1] = '{
-        valid: alu_d.valid,
-        recheck: alu_d.recheck,
-        lte: LTE_W'(alu_d.lte),
-        loc: alu_d.loc
-    };
-    alu_occ[2] = '{
-        valid: alu_x.valid,
-        recheck: alu_x.recheck,
-        lte: LTE_W'(alu_x.lte),
-        loc: alu_x.loc
-    };
-    alu_occ[3] = '{
-        valid: alu_w.valid,
-        recheck: alu_w.recheck,
-        lte: LTE_W'(alu_w.lte),
-        loc: alu_w.loc
-    };
+    alu_occ[0] = '{valid: alu_r.valid, lte: LTE_W'(alu_r.lte), loc: alu_r.loc};
+    alu_occ[1] = '{valid: alu_d.valid, lte: LTE_W'(alu_d.lte), loc: alu_d.loc};
+    alu_occ[2] = '{valid: alu_x.valid, lte: LTE_W'(alu_x.lte), loc: alu_x.loc};
+    alu_occ[3] = '{valid: alu_w.valid, lte: LTE_W'(alu_w.lte), loc: alu_w.loc};
     alu_store_watchq_loc = loc_of($urandom_range(0, NUM_LOCS - 1));
 
     // watch and unwatch resident lines
@@ -952,7 +913,6 @@ module fau_store_tb;
       sched_store_lookup.lte   = LTE_W'(RESERVED_LTE);
       sched_store_lookup.line  = snoop_line;
       lookup_cycle.push_back(cycle);
-      last_lookup[int'(fau_set_of(snoop_line))] = cycle;
       lookup_kind.push_back(LK_SNOOP);
       lookup_lte.push_back(RESERVED_LTE);
       snoop_state = S_RESULT;
@@ -1018,7 +978,6 @@ module fau_store_tb;
         sched_store_lookup.offset = entries[e].offset;
         sched_store_lookup.addend = entries[e].addend;
         lookup_cycle.push_back(cycle);
-        last_lookup[int'(fau_set_of(line))] = cycle;
         lookup_kind.push_back(sched_store_lookup.kind);
         lookup_lte.push_back(e);
       end
@@ -1144,7 +1103,6 @@ module fau_store_tb;
 
   // a reset drops every line without a write-back, and the home takes them back
   task automatic reset_model();
-    for (int s = 0; s < NUM_SETS; s++) last_lookup[s] = 0;
     for (int e = 0; e < NUM_LTE; e++) begin
       entries[e] = '{
           state: E_FREE,
