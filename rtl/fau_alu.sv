@@ -70,7 +70,7 @@ module fau_alu
   // stage R
   logic                           r_valid_q;
   logic                           r_new_q;
-  // the entry index is used by the scheduler alone, and size and offset come from the flit
+  // the entry index is used by the scheduler alone
   /* verilator lint_off UNUSEDSIGNAL */
   fau_issue_t                     r_issue_q;
   /* verilator lint_on UNUSEDSIGNAL */

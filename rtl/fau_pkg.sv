@@ -245,8 +245,6 @@ package fau_pkg;
     fau_loc_t            loc;
     logic [1:0]          wordpair;
     logic [REGION_W-1:0] region;
-    fau_size_e           size;
-    logic [5:0]          offset;
   } fau_issue_t;
 
   // one alu stage, seen by scheduler drain and store victim choice

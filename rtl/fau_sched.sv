@@ -115,8 +115,7 @@ module fau_sched
   logic      [    NUM_LTE-1:0]                 eligible;
   logic      [    NUM_LTE-1:0]                 newfill;
   logic      [    NUM_LTE-1:0][   ENTRY_W-1:0] head_entry;
-  logic      [    NUM_LTE-1:0][           5:0] head_offset;
-  fau_size_e [    NUM_LTE-1:0]                 head_size;
+  logic      [    NUM_LTE-1:0][           1:0] head_wordpair;
   logic      [    NUM_LTE-1:0][  REGION_W-1:0] head_region;
   fau_loc_t  [    NUM_LTE-1:0]                 lte_loc;
   logic                                        commit;
@@ -232,8 +231,7 @@ module fau_sched
       .eligible                      (eligible),
       .newfill                       (newfill),
       .head_entry                    (head_entry),
-      .head_offset                   (head_offset),
-      .head_size                     (head_size),
+      .head_wordpair                 (head_wordpair),
       .head_region                   (head_region),
       .lte_loc                       (lte_loc),
       .sched_store_lookup_valid      (sched_store_lookup_valid),
@@ -275,8 +273,7 @@ module fau_sched
       .eligible                (eligible),
       .newfill                 (newfill),
       .head_entry              (head_entry),
-      .head_offset             (head_offset),
-      .head_size               (head_size),
+      .head_wordpair           (head_wordpair),
       .head_region             (head_region),
       .lte_loc                 (lte_loc),
       .commit                  (commit),

@@ -4,15 +4,14 @@ module fau_sched_issue
     input logic clk,
     input logic rst_n,
 
-    input  logic      [NUM_LTE-1:0]               eligible,
-    input  logic      [NUM_LTE-1:0]               newfill,
-    input  logic      [NUM_LTE-1:0][ ENTRY_W-1:0] head_entry,
-    input  logic      [NUM_LTE-1:0][         5:0] head_offset,
-    input  fau_size_e [NUM_LTE-1:0]               head_size,
-    input  logic      [NUM_LTE-1:0][REGION_W-1:0] head_region,
-    input  fau_loc_t  [NUM_LTE-1:0]               lte_loc,
-    output logic                                  commit,
-    output logic      [  LTE_W-1:0]               commit_lte,
+    input  logic     [NUM_LTE-1:0]               eligible,
+    input  logic     [NUM_LTE-1:0]               newfill,
+    input  logic     [NUM_LTE-1:0][ ENTRY_W-1:0] head_entry,
+    input  logic     [NUM_LTE-1:0][         1:0] head_wordpair,
+    input  logic     [NUM_LTE-1:0][REGION_W-1:0] head_region,
+    input  fau_loc_t [NUM_LTE-1:0]               lte_loc,
+    output logic                                 commit,
+    output logic     [  LTE_W-1:0]               commit_lte,
 
     input logic [NUM_BANKS-1:0] store_sched_bank_hold,
     input logic                 alu_sched_stall,
@@ -92,10 +91,8 @@ module fau_sched_issue
       line_op.entry    = head_entry[e];
       line_op.lte      = LTE_W'(e);
       line_op.loc      = lte_loc[e];
-      line_op.wordpair = head_offset[e][5:4];
+      line_op.wordpair = head_wordpair[e];
       line_op.region   = head_region[e];
-      line_op.size     = head_size[e];
-      line_op.offset   = head_offset[e];
       commit_lte       = commit_lte | (LTE_W'(e) & {LTE_W{pick[e]}});
       pick_op          = pick_op | (line_op & {$bits(fau_issue_t) {pick[e]}});
     end

@@ -48,8 +48,7 @@ module fau_sched_table
     output logic         [       NUM_LTE-1:0]               eligible,
     output logic         [       NUM_LTE-1:0]               newfill,
     output logic         [       NUM_LTE-1:0][ ENTRY_W-1:0] head_entry,
-    output logic         [       NUM_LTE-1:0][         5:0] head_offset,
-    output fau_size_e    [       NUM_LTE-1:0]               head_size,
+    output logic         [       NUM_LTE-1:0][         1:0] head_wordpair,
     output logic         [       NUM_LTE-1:0][REGION_W-1:0] head_region,
     output fau_loc_t     [       NUM_LTE-1:0]               lte_loc,
 
@@ -109,8 +108,7 @@ module fau_sched_table
   } lte_state_e;
 
   typedef struct packed {
-    logic [5:0]          offset;
-    fau_size_e           size;
+    logic [1:0]          wordpair;
     logic [REGION_W-1:0] region;
   } req_field_t;
 
@@ -342,11 +340,10 @@ module fau_sched_table
                         && !ack_req_q[e] && !ack_wait_q[e];
       compack_vec[e] = ack_req_q[e];
       eligible[e]     = (state_q[e] == S_READY) && queued_q[e] && !fold_need_q[e]
-                        && !snoop_bank_hold[{head_field_q[e].offset[5:4], line_q[e][0]}];
+                        && !snoop_bank_hold[{head_field_q[e].wordpair, line_q[e][0]}];
       newfill[e] = eligible[e] && ack_need_q[e];
       head_entry[e] = head_q[e];
-      head_offset[e] = head_field_q[e].offset;
-      head_size[e] = head_field_q[e].size;
+      head_wordpair[e] = head_field_q[e].wordpair;
       head_region[e] = head_field_q[e].region;
     end
   end
@@ -495,8 +492,7 @@ module fau_sched_table
   always_ff @(posedge clk) begin
     if (disp_take)
       field_q[ingress_sched_disp.entry] <= '{
-          offset: ingress_sched_disp.offset,
-          size: ingress_sched_disp.size,
+          wordpair: ingress_sched_disp.offset[5:4],
           region: ingress_sched_disp.region
       };
     if (append && queued_q[hit_lte]) next_q[tail_q[hit_lte]] <= req.entry;
@@ -510,7 +506,7 @@ module fau_sched_table
         tag_q[e]        <= req.tag;
         head_q[e]       <= req.entry;
         tail_q[e]       <= req.entry;
-        head_field_q[e] <= '{offset: req.offset, size: req.size, region: req.region};
+        head_field_q[e] <= '{wordpair: req.offset[5:4], region: req.region};
       end else if (snoop_alloc && (e == RESERVED)) begin
         line_q[e] <= snoop_line;
       end else begin
@@ -536,7 +532,7 @@ module fau_sched_table
           tail_q[e] <= req.entry;
           if (!queued_q[e] || (pop_vec[e] && last_vec[e])) begin
             head_q[e]       <= req.entry;
-            head_field_q[e] <= '{offset: req.offset, size: req.size, region: req.region};
+            head_field_q[e] <= '{wordpair: req.offset[5:4], region: req.region};
           end else if (!pop_vec[e] && last_vec[e]) begin
             head_next_q[e] <= req.entry;
           end

@@ -26,8 +26,7 @@ module fau_sched_progress
 
   logic       [NUM_LTE-1:0]               newfill;
   logic       [NUM_LTE-1:0][ ENTRY_W-1:0] head_entry;
-  logic       [NUM_LTE-1:0][         5:0] head_offset;
-  fau_size_e  [NUM_LTE-1:0]               head_size;
+  logic       [NUM_LTE-1:0][         1:0] head_wordpair;
   logic       [NUM_LTE-1:0][REGION_W-1:0] head_region;
   fau_loc_t   [NUM_LTE-1:0]               lte_loc;
   logic                                   commit;
@@ -64,11 +63,10 @@ module fau_sched_progress
 
   always_comb begin
     for (int e = 0; e < NUM_LTE; e++) begin
-      head_entry[e]  = ENTRY_W'(e);
-      head_offset[e] = '0;
-      head_size[e]   = SZ_D;
-      head_region[e] = '0;
-      lte_loc[e]     = '0;
+      head_entry[e]    = ENTRY_W'(e);
+      head_wordpair[e] = '0;
+      head_region[e]   = '0;
+      lte_loc[e]       = '0;
     end
   end
 
@@ -87,8 +85,7 @@ module fau_sched_progress
       .eligible                (eligible),
       .newfill                 (newfill),
       .head_entry              (head_entry),
-      .head_offset             (head_offset),
-      .head_size               (head_size),
+      .head_wordpair           (head_wordpair),
       .head_region             (head_region),
       .lte_loc                 (lte_loc),
       .commit                  (commit),
@@ -164,7 +161,7 @@ module fau_sched_progress
         assert (commit);
       end
       if (commit)
-        assert (!bank_hold[fau_bank_of(lte_loc[commit_lte], head_offset[commit_lte][5:4]).bank]);
+        assert (!bank_hold[fau_bank_of(lte_loc[commit_lte], head_wordpair[commit_lte]).bank]);
     end
   end
 

@@ -129,7 +129,6 @@ module fau_sched_tb;
   logic                           in_use        [ NUM_ENTRIES];
   int                             req_line      [ NUM_ENTRIES];
   logic            [         5:0] req_offset    [ NUM_ENTRIES];
-  fau_size_e                      req_size      [ NUM_ENTRIES];
   logic            [REGION_W-1:0] req_region    [ NUM_ENTRIES];
   logic            [   RID_W-1:0] req_rid       [ NUM_ENTRIES];
   logic            [   TAG_W-1:0] req_tag       [ NUM_ENTRIES];

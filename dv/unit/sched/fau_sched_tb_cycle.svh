@@ -114,8 +114,7 @@ task automatic step();
       fail($sformatf(
            "entry %0d issued on line %0d without it resident at %0d/%0d", e, i_line, set, w));
     end
-    if ((sched_alu_issue.offset != req_offset[e]) || (sched_alu_issue.size != req_size[e])
-          || (sched_alu_issue.region != req_region[e])
+    if ((sched_alu_issue.region != req_region[e])
           || (sched_alu_issue.wordpair != req_offset[e][5:4])) begin
       fail("issue fields");
     end
@@ -388,7 +387,6 @@ task automatic step();
       d.addend = 64'($urandom);
       req_line[e] = idx;
       req_offset[e] = d.offset;
-      req_size[e] = d.size;
       req_region[e] = d.region;
       req_rid[e] = d.rid;
       req_tag[e] = d.tag;
