@@ -43,8 +43,6 @@ Ports                                                         input delay (max) 
 ``bank_hold``                                                 \-                 1900 ps
 ``store_sched_bank_hold``                                     700 ps             \-
 ``sched_ingress_disp_ready``                                  1900 ps            700 ps
-``sync_sched_recheck_valid``, ``sync_sched_recheck``          850 ps             1750 ps
-``sched_sync_recheck_ready``                                  2000 ps            600 ps
 ``res_valid``, ``res`` of the tags                            \-                 2200 ps
 ``store_sched_lookup_res_valid``, ``store_sched_lookup_res``  400 ps             \-
 ``sched_ingress_merge_free_valid``, ``_entry``                1600 ps            1000 ps
@@ -248,7 +246,7 @@ on each side for most ports. A bank request has 800 ps in the requester and
 in the same cycle. A grant has 1600 ps up to the requester's pin and 800 ps
 in the requester.
 
-The RTL was changed as below for the connections that did not fit. Six
+The RTL was changed as below for the connections that did not fit. Five
 connections still miss the default split and have splits of their own,
 listed further down.
 
@@ -267,8 +265,8 @@ ALU to sync, sync to tags                       The unwatch is not held back for
                                                 the tags. No ALU event reaches ``sync_store_unwatch_valid``.
 banks to scheduler                              A held bank cancels the scheduler's pick instead of taking
                                                 lines out of the choice, so the hold only gates the commit.
-scheduler to ingress, scheduler to sync         The stall that frees the request buffer entry and takes a
-                                                recheck now starts at ALU flops (see above).
+scheduler to ingress                            The stall that frees the request buffer entry now starts at
+                                                ALU flops (see above).
 partial sums to tags, tags to partial sums      The partial sums answer whether a merge fits for every way
                                                 of the looked-up set, from the set and the add's lane and
                                                 size, and the tags select the answer with their hit way.
@@ -280,7 +278,7 @@ fill to banks                                   The landing buffer registers the
                                                 read-out before it requests the banks.
 ==============================================  ===========================================================
 
-Measured on the full-size netlist at WC (``make synth``), six connections do
+Measured on the full-size netlist at WC (``make synth``), five connections do
 not fit the default split of 1200 ps on each side. Their largest parts lie on
 different ports, or on paths that pass a unit in the same cycle, so each is
 split per port in ``syn/constraint.sdc`` (see Constraints). The table gives
@@ -302,8 +300,6 @@ tags to partial sums  merge offset through the merge answer into the   126, 593,
                       way state
 banks to scheduler    bank hold through the cancelled pick into the    93, 1248                 600, 1800
                       next-head update
-sync to scheduler     recheck through the issue choice into the        331, 1213                750, 1650
-                      next-head update
 scheduler to ingress  request ready from the line states into the      1402, 397                1800, 600
                       skid register
 scheduler to ingress  merge result of the tags through the scheduler   102, 651, 435            300, 1100, 900
@@ -312,11 +308,9 @@ scheduler to ingress  merge result of the tags through the scheduler   102, 651,
 
 The worst path through every crossing pin of these ports was read from the
 netlist and checked against the budgets of both ends and of every unit it
-passes. The recheck also reaches the scheduler's ready back to the
-synchronization unit in the same cycle (323, 528 and 174 ps measured), which
-is given 750, 1050 and 500 ps. A snoop of the agent passes the scheduler's
-input stage into the request ready (378 ps in the scheduler), which the
-default input delay of 1300 ps and the ready's 1800 ps leave room for.
+passes. A snoop of the agent passes the scheduler's input stage into the
+request ready (378 ps in the scheduler), which the default input delay of
+1300 ps and the ready's 1800 ps leave room for.
 Since the last figures the scheduler's part of the lookup grew from 1687 to
 1761 ps, and the request ready is now the worst path from the scheduler to
 ingress. The worst setup slack of the block is +257.0 ps, inside
@@ -341,8 +335,6 @@ Connection                 Path                                            Budge
 =========================  ==============================================  ================================
 ALU to scheduler           stall from ALU flops through the free valid     800, 400, 1100
                            into ingress
-ALU to scheduler           stall through the recheck ready into the        800, 1000, 500
-                           synchronization unit
 banks to ALU               refused banks from the banks' flop through      200, 500, 400, 1100
                            the stall into ingress
 outbound, fill, ALU to     location of the dirty, pending or watch         300, 800, 1200

@@ -58,13 +58,6 @@ input_delay 700 [ports input {store_sched_bank_hold}]
 output_delay 700 [ports output {sched_ingress_disp_ready}]
 input_delay 1900 [ports input {sched_ingress_disp_ready}]
 
-# A recheck passes the issue choice of the scheduler into its ready in the same cycle: 750 ps in
-# the synchronization unit, 1050 ps in the scheduler and 500 ps back in the synchronization unit.
-output_delay 1750 [ports output {sync_sched_recheck_valid sync_sched_recheck}]
-input_delay 850 [ports input {sync_sched_recheck_valid sync_sched_recheck}]
-output_delay 600 [ports output {sched_sync_recheck_ready}]
-input_delay 2000 [ports input {sched_sync_recheck_ready}]
-
 # A merge result leaves the tags from a flop and frees its request buffer entry through the
 # scheduler: 300 ps in the tags, 1100 ps in the scheduler and 900 ps in ingress.
 output_delay 2200 [ports output {res_valid res}]
@@ -89,11 +82,10 @@ input_delay 1200 [ports input {merge_fits}]
 output_delay 800 [ports output {victim_valid victim_loc victim_tag}]
 input_delay 1800 [ports input {victim_valid victim_loc victim_tag}]
 
-# The ALU's stall passes the scheduler into the free of a request buffer entry and into the
-# recheck ready in the same cycle. It starts at ALU flops, or at the banks' flop of the banks
-# that refuse this cycle's read, which takes 200 ps there. The ALU has 800 ps from the cycle
-# start, the scheduler 400 ps up to the free and 1000 ps up to the ready, ingress 1100 ps and
-# the synchronization unit 500 ps.
+# The ALU's stall passes the scheduler into the free of a request buffer entry in the same
+# cycle. It starts at ALU flops, or at the banks' flop of the banks that refuse this cycle's
+# read, which takes 200 ps there. The ALU has 800 ps from the cycle start, the scheduler 400 ps
+# up to the free and ingress 1100 ps.
 output_delay 2300 [ports output {alu_rd_block}]
 input_delay 300 [ports input {store_alu_rd_block}]
 output_delay 1700 [ports output {alu_sched_stall}]
