@@ -347,9 +347,8 @@ Scheduler and ALU
 is high. Every issued op has a reserved slot in egress. The scheduler starts
 with ``ALU_RSP_SLOTS`` slots, takes one at issue and gets one back on
 ``egress_sched_slot_ret`` or ``alu_sched_slot_ret`` (an op that ends without a
-response, such as a parked WAITNE). Rechecks from the synchronization unit
-enter through the same register with ``recheck`` set and take no slot.
-``alu_sched_done`` reports each completed request with its region in stage W.
+response, such as a parked WAITNE). ``alu_sched_done`` reports each completed
+request with its region in stage W.
 
 Scheduler and agent
 ~~~~~~~~~~~~~~~~~~~
@@ -390,8 +389,6 @@ ALU events (park, write to a watched line) arrive on ``alu_sync_evt`` in
 stage W order. A write's event carries the new row in ``value`` and its
 changed 32-bit lanes in ``changed``. Losses arrive on ``store_sync_loss``.
 ``sync_sched_throttle`` stops issue while the event queue is nearly full.
-The unit sends no recheck, so ``fau_top`` ties the scheduler's
-``sync_sched_recheck_valid`` low.
 
 The store reports a loss only for a line whose watched bit is set when its
 read-out is summed, and it holds the read-out's completion until

@@ -24,10 +24,10 @@ tests are those of ``dv/tests/cases/top.list``, and
      - critical
      - Line M misses and takes way w from idle dirty line V as victim. Until
        M's fill lands, V's tag still hits, so new ops to V go READY at w and,
-       once M is installed, execute on M's data as if it were V. Merges and
-       rechecks can reach V in the same window.
+       once M is installed, execute on M's data as if it were V. Merges can
+       reach V in the same window.
      - The victim way is EVICTING from the tag slot that picks it. A hit on an
-       EVICTING way counts as a miss and refuses merges, rechecks and parks.
+       EVICTING way counts as a miss and refuses merges and parks.
        The victim is read out and written back when M's ReadOwn is sent.
      - rand_amoadd_many_lines, partial_eviction, clean_merge_evict,
        dv/unit/store, make model
@@ -124,11 +124,11 @@ tests are those of ``dv/tests/cases/top.list``, and
      - perf_random_lines (seed 132, fill latency 96)
    * - DR-12
      - major
-     - The time-out sweep, rechecks, parks and releases all needed the
-       one-port wait RAM every cycle. Under a ticket lock either time-outs
-       overrun t + 512 or waiters with t = 0 hang.
+     - The time-out sweep, parks and answers all needed the one-port wait RAM
+       every cycle. Under a ticket lock either time-outs overrun t + 512 or
+       waiters with t = 0 hang.
      - Deadlines have their own RAM for the sweep. The payload RAM serves
-       rechecks, parks and releases.
+       parks and answers.
      - timeout_under_recheck, waitne_timeout, wait_table_full, dv/unit/sync
    * - SR-1
      - critical
@@ -172,13 +172,15 @@ tests are those of ``dv/tests/cases/top.list``, and
        removed), dv/unit/sched
    * - SR-6
      - critical
-     - A waiter times out while its recheck is in flight. The sweep and the
-       recheck result both answer it, or the result answers the entry's next
-       occupant.
-     - Each wait entry carries a recheck-in-flight flag that both the sweep
-       and the recheck result respect, so the entry gets one answer and a
-       result never reaches a later occupant.
-     - timeout_under_recheck, waitne_timeout, dv/unit/sync
+     - A waiter times out while the write that changed its word wakes it and
+       its answer waits for a response lane. The sweep and the wake both
+       answer it, or the later answer reaches the entry's next occupant.
+     - The first of a write, a loss or the sweep marks the entry answered,
+       and an answered entry takes no other answer. The entry is freed when
+       its one answer leaves, and a wake takes its word from its wake buffer,
+       so no answer reaches a later occupant.
+     - timeout_under_recheck, waitne_timeout, dv/unit/sync (a time-out
+       against a wake held by a full response queue)
    * - HOME-1
      - critical
      - A snoop for line A crosses A's write-back, and the home grants A to the
@@ -232,7 +234,7 @@ tests are those of ``dv/tests/cases/top.list``, and
      - Responses are blocked (no response credits, or a long barrier release)
        while lines leave the store one per cycle. Every line that left sent a
        loss event into the 16-entry event queue, which overflowed and
-       overwrote a recheck result, so its waiter was never answered.
+       overwrote a queued event, so a waiter was never answered.
      - Only a line whose watched bit is set sends a loss. Losses bypass the
        event queue and are applied to the wait table directly, and parks of
        that line still queued are answered RECHECK. The store holds a

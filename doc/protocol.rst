@@ -151,7 +151,7 @@ Left out of the models
 ----------------------
 
 * Waits, barriers and the synchronization unit. The watched bit, parks,
-  rechecks and loss events are not modelled, so the WAITNE rules of the merge
+  wakes and loss events are not modelled, so the WAITNE rules of the merge
   and of victim choice are not checked here.
 * Reset in the pipeline model. Reset is checked only at message level.
 * Egress and response credits. Issue never waits for a response slot.
@@ -278,5 +278,5 @@ not part of ``make model``.
      - ``fau_pipe``: the reserved entry goes to FILL with the queued op, the
        next snoop reuses it while its ReadOwn is outstanding, and the fill
        finds no matching entry.
-   * - time-out during a recheck
+   * - time-out during a wake
      - Not modelled, as the synchronization unit is left out.

@@ -180,10 +180,6 @@ checks of the unit testbenches follow the sizes:
 
 * The scheduler testbench counts a snoop hit as deep when 3/8 of the request
   buffer waits on its line (48 entries at full size, 6 at reduced size).
-* The scheduler testbench requires a forced recheck (``RECHECK_FORCE``, 32
-  cycles) in each scenario over many lines at full size, but only once over
-  the whole run when the request buffer has fewer entries than that, because
-  16 entries seldom keep the issue stage busy for 32 cycles.
 * The store testbench's ten directed lines take a second tag where fewer than
   26 sets exist.
 * The sync testbench draws its barrier ids, its sweep load and its margin
@@ -706,10 +702,10 @@ proofs together with the top-level scoreboard, which checks it in every test.
 ``fau_store_alu_write``
    Lines come from 16 tags in sets 0 and 1, three line table entries and the
    reserved one are used, flops without reset and the tag RAMs start at zero,
-   the data banks are cut and no recheck is issued. The first ALU write is
-   reachable at step 16, so depth 18 checks only the first writes after a
-   fill, and eviction, release and reuse of a way are not reached. PDR and
-   k-induction on the whole store did not close.
+   and the data banks are cut. The first ALU write is reachable at step 16,
+   so depth 18 checks only the first writes after a fill, and eviction,
+   release and reuse of a way are not reached. PDR and k-induction on the
+   whole store did not close.
 ``fau_store_gone_tags``
    One line of free choice is watched in the tag unit. The landing buffer
    installs the line only while no valid way of its set holds it, because the

@@ -16,7 +16,7 @@ own described under Home node below.
                                  |      |                    ^ ^ ^
                                  |      +-- barriers --+     | | |
                                  v                     v     | | |
-                               fau_sched <-- rechecks -- fau_sync
+                               fau_sched <-- throttle -- fau_sync
                                  |  |                    ^   |
                                  |  +-- merge completions ---|-+
                                  v                       |   |
