@@ -1962,7 +1962,7 @@ class fau_tests;
     env.drain();
   endtask
 
-  // a waiter times out while writes that leave its word equal keep rechecking it
+  // a waiter times out while swaps that write back its own value keep arriving on its word
   task timeout_under_recheck();
     int timeout = 600;
     start();
