@@ -72,6 +72,11 @@ scoreboard              exactly one response per request, status per the
                         cycles
 ======================  =======================================================
 
+``fau_tb_edge_monitor`` watches every output of ``fau_top`` in every test
+and fails the test when one changes at a time that is not a rising edge of
+``clk``. ``fau_apb_pslverr`` may also change with ``PSEL`` or ``PENABLE``,
+which it follows combinationally.
+
 Tests
 -----
 
@@ -146,6 +151,9 @@ accepted_before_apply       a request accepted 1 to 4 cycles before the APPLY
                             then random traffic across applies
 log_fill_tracker_tag        fill beats of no ReadOwn, logged with the tracker in
                             tag bits 5:0 and the beat in bit 6
+reset_async                 ``rst_n`` asserted a few picoseconds before a rising
+                            edge in mid-traffic, the unit entering reset at the
+                            second edge after it
 ==========================  ===================================================
 
 The other tests of ``top.list`` are directed tests of the design review's
@@ -944,6 +952,18 @@ agent 0 through per-agent queues, with the home's memory model and other
 agents reading the FAU's lines. The FAU's own requesters, scoreboard and
 reference model run unchanged, and an observer keeps the last value of every
 line that reached the home and checks every fill against it.
+
+Both home testbenches watch the outputs that are sampled by a partner with
+the same edge monitor: every output of ``fau_home_top``, and in the plugged
+testbench every FAU output that the home samples. They also hold a model of
+a race in ``fau_home_tb_race``. When a bit of ``agent_home_ready`` falls
+between two rising edges of ``clk``, the testbench holds the home's
+``agent_fell`` of that agent at 0 until the next edge has passed, as flops
+that miss an asynchronous edge would. ``reset_home_async`` asserts the home's
+``rst_n`` and ``plug_fau_reset_async`` the FAU's a few picoseconds before an
+edge in mid-traffic. The memory model answers writes after a fixed latency
+(``+MEM_WRITE_LATENCY``, 1 being the cycle after beat 1), or after one drawn
+from ``+MEM_WRITE_LATENCY_MIN`` up to it.
 
 ``plug_perf_random_lines`` measures over a window of 10,000 operations, from
 the 2,000th response of its 12,000 to the last. Its figure is computed only
