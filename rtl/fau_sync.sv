@@ -84,6 +84,8 @@ module fau_sync
   logic                              active_q;
   logic                              loss_valid_q;
   fau_loc_t                          loss_loc_q;
+  logic                              loss_wait;
+  logic                              loss_apply;
   logic                              bar_reset_valid_q;
   logic          [        BAR_W-1:0] bar_reset_id_q;
   logic          [       USED_W-1:0] used_count_q;
@@ -217,33 +219,38 @@ module fau_sync
       bar_reset_id_q    <= '0;
     end else begin
       active_q          <= 1'b1;
-      loss_valid_q      <= store_sync_loss_valid && sync_store_loss_ready;
       bar_reset_valid_q <= regs_sync_bar_reset_valid;
-      if (store_sync_loss_valid) loss_loc_q <= store_sync_loss;
+      if (sync_store_loss_ready) loss_valid_q <= store_sync_loss_valid;
+      if (store_sync_loss_valid && sync_store_loss_ready) loss_loc_q <= store_sync_loss;
       if (regs_sync_bar_reset_valid) bar_reset_id_q <= regs_sync_bar_reset_id;
     end
   end
 
-  // losses bypass the event queue, so they never wait behind answers
-  assign sync_store_loss_ready = active_q;
+  // A loss bypasses the event queue but waits for the writes of its line queued ahead of it,
+  // because such a write may have changed a waiter's word before the line left, and the
+  // waiter is then answered OK, not RECHECK.
+  assign loss_apply = loss_valid_q && !loss_wait;
+  assign sync_store_loss_ready = active_q && !(loss_valid_q && loss_wait);
 
   fau_sync_evq #(
       .DEPTH      (EVQ_DEPTH),
       .THROTTLE_AT(EVQ_THROTTLE)
   ) u_evq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .alu_evt_valid (alu_sync_evt_valid),
-      .alu_evt       (alu_sync_evt),
-      .loss_valid    (loss_valid_q),
-      .loss_loc      (loss_loc_q),
-      .head_valid    (evq_head_valid),
-      .head_lost     (evq_head_lost),
-      .head_evt      (evq_head),
-      .pop           (evq_pop),
-      .park_query_loc(unwatch_loc_q),
-      .park_query_hit(evq_park_hit),
-      .throttle      (sync_sched_throttle)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .alu_evt_valid  (alu_sync_evt_valid),
+      .alu_evt        (alu_sync_evt),
+      .loss_valid     (loss_apply),
+      .loss_loc       (loss_loc_q),
+      .head_valid     (evq_head_valid),
+      .head_lost      (evq_head_lost),
+      .head_evt       (evq_head),
+      .pop            (evq_pop),
+      .park_query_loc (unwatch_loc_q),
+      .park_query_hit (evq_park_hit),
+      .write_query_loc(loss_loc_q),
+      .write_query_hit(loss_wait),
+      .throttle       (sync_sched_throttle)
   );
 
   // barrier arrivals, registered, decided, then applied to the table
@@ -339,7 +346,7 @@ module fau_sync
       wake_hit[i]       = table_q[i].valid && !table_q[i].barrier && !table_q[i].answer &&
                           (table_q[i].key == evq_head.loc) &&
                           word_changed(table_q[i].pos, evq_head.offset[5:4], evq_head.changed);
-      loss_match[i]     = loss_valid_q && table_q[i].valid && !table_q[i].barrier &&
+      loss_match[i]     = loss_apply && table_q[i].valid && !table_q[i].barrier &&
                           !table_q[i].answer && (table_q[i].key == loss_loc_q);
       release_hit[i]    = bar_t_valid_q && bar_t_last_q && table_q[i].valid &&
                           table_q[i].barrier && !table_q[i].answer &&
@@ -405,7 +412,7 @@ module fau_sync
 
     ev_park = evq_head_valid && (evq_head.kind == EV_PARK);
     ev_write = evq_head_valid && (evq_head.kind == EV_WRITE);
-    ev_park_lost = evq_head_lost || (loss_valid_q && (evq_head.loc == loss_loc_q));
+    ev_park_lost = evq_head_lost || (loss_apply && (evq_head.loc == loss_loc_q));
     ev_retry = ev_park && !free_valid_q;
 
     // a park also waits while an arrival is being decided, which counts on no other allocation

@@ -18,6 +18,8 @@ module fau_sync_evq
     input  logic          pop,
     input  fau_loc_t      park_query_loc,
     output logic          park_query_hit,
+    input  fau_loc_t      write_query_loc,
+    output logic          write_query_hit,
     output logic          throttle
 );
 
@@ -25,6 +27,7 @@ module fau_sync_evq
   logic          [DEPTH-1:0] busy_q;
   logic          [DEPTH-1:0] lost_q;
   logic          [DEPTH-1:0] park_slot;
+  logic          [DEPTH-1:0] write_slot;
   logic          [PTR_W-1:0] wr_ptr_q;
   logic          [PTR_W-1:0] rd_ptr_q;
   logic          [CNT_W-1:0] count_q;
@@ -41,7 +44,8 @@ module fau_sync_evq
 
   always_comb begin
     for (int slot = 0; slot < DEPTH; slot++) begin
-      park_slot[slot] = busy_q[slot] && (evt_q[slot].kind == EV_PARK);
+      park_slot[slot]  = busy_q[slot] && (evt_q[slot].kind == EV_PARK);
+      write_slot[slot] = busy_q[slot] && (evt_q[slot].kind == EV_WRITE);
     end
   end
 
@@ -81,6 +85,14 @@ module fau_sync_evq
     park_query_hit = 1'b0;
     for (int slot = 0; slot < DEPTH; slot++) begin
       if (park_slot[slot] && evt_q[slot].loc == park_query_loc) park_query_hit = 1'b1;
+    end
+  end
+
+  // writes still queued for a lost line
+  always_comb begin
+    write_query_hit = 1'b0;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      if (write_slot[slot] && evt_q[slot].loc == write_query_loc) write_query_hit = 1'b1;
     end
   end
 
