@@ -36,8 +36,18 @@ module fau_ingress_cov
 
   dispatched_request dispatched_request_cover = new();
 
+  // The reset synchronizer has no reset of its own, so the block runs from its unknown power-up
+  // state until its first reset, and nothing is counted before that.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
   always @(posedge clk) begin
-    if (rst_n && handoff) dispatched_request_cover.sample();
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && reset_seen && handoff) dispatched_request_cover.sample();
   end
 
   request_buffer_full :

@@ -28,8 +28,18 @@ module fau_top_cov
 
   response response_cover = new();
 
+  // The reset synchronizer has no reset of its own, so the block runs from its unknown power-up
+  // state until its first reset, and nothing is counted before that.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
   always @(posedge clk) begin
-    if (rst_n && fau_fab_rsp_valid) response_cover.sample();
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && reset_seen && fau_fab_rsp_valid) response_cover.sample();
   end
 
   // the reset port is sampled raw, so the cycle before it falls still shows the traffic
