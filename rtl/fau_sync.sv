@@ -58,6 +58,7 @@ module fau_sync
     logic                answer;
     answer_e             code;
     logic [BUFFER_W-1:0] buffer;
+    logic                fresh;
   } entry_t;
 
   typedef struct packed {
@@ -69,12 +70,13 @@ module fau_sync
 
   localparam int unsigned PAYLOAD_PAD_W = PAYLOAD_RAM_W - $bits(payload_t);
 
-  entry_t                            table_q             [ NUM_WAITERS];
-  entry_t                            table_d             [ NUM_WAITERS];
+  entry_t                            table_q              [ NUM_WAITERS];
+  entry_t                            table_d              [ NUM_WAITERS];
   logic          [  NUM_WAITERS-1:0] entry_valid;
   logic          [  NUM_WAITERS-1:0] entry_answer;
   logic          [  NUM_WAITERS-1:0] entry_wake;
   logic          [  NUM_WAITERS-1:0] wake_hit;
+  logic          [  NUM_WAITERS-1:0] loss_old;
   logic          [  NUM_WAITERS-1:0] loss_match;
   logic          [  NUM_WAITERS-1:0] abort_hit;
   logic          [  NUM_WAITERS-1:0] release_hit;
@@ -84,8 +86,10 @@ module fau_sync
   logic                              active_q;
   logic                              loss_valid_q;
   fau_loc_t                          loss_loc_q;
+  logic                              loss_take;
   logic                              loss_wait;
   logic                              loss_apply;
+  logic                              evq_head_before_loss;
   logic                              bar_reset_valid_q;
   logic          [        BAR_W-1:0] bar_reset_id_q;
   logic          [       USED_W-1:0] used_count_q;
@@ -132,7 +136,7 @@ module fau_sync
   logic                              bar_t_abort;
 
   // wake buffers, each the row of a write that woke waiters still to be answered
-  logic          [        ROW_W-1:0] buffer_row_q        [WAKE_BUFFERS];
+  logic          [        ROW_W-1:0] buffer_row_q         [WAKE_BUFFERS];
   logic          [ WAKE_BUFFERS-1:0] buffer_busy;
   logic                              buffer_free_valid;
   logic          [     BUFFER_W-1:0] buffer_free_idx;
@@ -226,9 +230,11 @@ module fau_sync
     end
   end
 
-  // A loss bypasses the event queue but waits for the writes of its line queued ahead of it,
-  // because such a write may have changed a waiter's word before the line left, and the
-  // waiter is then answered OK, not RECHECK.
+  // A loss bypasses the event queue but waits for the writes of its location queued before it
+  // was taken, because such a write may have changed a waiter's word before the line left, and
+  // the waiter is then answered OK, not RECHECK. Until it applies, a waiter of a new line in the
+  // same location is fresh: only later writes wake it and the loss does not answer it.
+  assign loss_take = store_sync_loss_valid && sync_store_loss_ready;
   assign loss_apply = loss_valid_q && !loss_wait;
   assign sync_store_loss_ready = active_q && !(loss_valid_q && loss_wait);
 
@@ -236,21 +242,22 @@ module fau_sync
       .DEPTH      (EVQ_DEPTH),
       .THROTTLE_AT(EVQ_THROTTLE)
   ) u_evq (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .alu_evt_valid  (alu_sync_evt_valid),
-      .alu_evt        (alu_sync_evt),
-      .loss_valid     (loss_apply),
-      .loss_loc       (loss_loc_q),
-      .head_valid     (evq_head_valid),
-      .head_lost      (evq_head_lost),
-      .head_evt       (evq_head),
-      .pop            (evq_pop),
-      .park_query_loc (unwatch_loc_q),
-      .park_query_hit (evq_park_hit),
-      .write_query_loc(loss_loc_q),
-      .write_query_hit(loss_wait),
-      .throttle       (sync_sched_throttle)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alu_evt_valid   (alu_sync_evt_valid),
+      .alu_evt         (alu_sync_evt),
+      .loss_take       (loss_take),
+      .loss_take_loc   (store_sync_loss),
+      .loss_apply      (loss_apply),
+      .loss_wait       (loss_wait),
+      .head_valid      (evq_head_valid),
+      .head_lost       (evq_head_lost),
+      .head_before_loss(evq_head_before_loss),
+      .head_evt        (evq_head),
+      .pop             (evq_pop),
+      .park_query_loc  (unwatch_loc_q),
+      .park_query_hit  (evq_park_hit),
+      .throttle        (sync_sched_throttle)
   );
 
   // barrier arrivals, registered, decided, then applied to the table
@@ -343,11 +350,13 @@ module fau_sync
       entry_valid[i] = table_q[i].valid;
       entry_answer[i] = table_q[i].answer;
       entry_wake[i] = table_q[i].valid && table_q[i].answer && (table_q[i].code == ANS_WAKE);
+      loss_old[i] = loss_valid_q && !table_q[i].fresh && (table_q[i].key == loss_loc_q);
       wake_hit[i]       = table_q[i].valid && !table_q[i].barrier && !table_q[i].answer &&
                           (table_q[i].key == evq_head.loc) &&
-                          word_changed(table_q[i].pos, evq_head.offset[5:4], evq_head.changed);
-      loss_match[i]     = loss_apply && table_q[i].valid && !table_q[i].barrier &&
-                          !table_q[i].answer && (table_q[i].key == loss_loc_q);
+                          word_changed(table_q[i].pos, evq_head.offset[5:4], evq_head.changed) &&
+          (!loss_old[i] || evq_head_before_loss);
+      loss_match[i]     = loss_apply && loss_old[i] && table_q[i].valid && !table_q[i].barrier &&
+                          !table_q[i].answer;
       release_hit[i]    = bar_t_valid_q && bar_t_last_q && table_q[i].valid &&
                           table_q[i].barrier && !table_q[i].answer &&
                           (table_q[i].key == KEY_W'(bar_t_id_q));
@@ -412,7 +421,7 @@ module fau_sync
 
     ev_park = evq_head_valid && (evq_head.kind == EV_PARK);
     ev_write = evq_head_valid && (evq_head.kind == EV_WRITE);
-    ev_park_lost = evq_head_lost || (loss_apply && (evq_head.loc == loss_loc_q));
+    ev_park_lost = evq_head_lost || (loss_apply && evq_head_before_loss);
     ev_retry = ev_park && !free_valid_q;
 
     // a park also waits while an arrival is being decided, which counts on no other allocation
@@ -444,14 +453,16 @@ module fau_sync
 
       // allocate
       if (alloc_go && (free_idx_q == WAITER_W'(i))) begin
-        table_d[i]               = '0;
-        table_d[i].valid         = 1'b1;
-        table_d[i].barrier       = bar_ram;
-        table_d[i].timed         = !bar_ram && (evq_head.timeout != '0);
-        table_d[i].key           = bar_ram ? KEY_W'(bar_t_id_q) : evq_head.loc;
-        table_d[i].pos.wordpair  = evq_head.offset[5:4];
-        table_d[i].pos.lane      = evq_head.offset[3:2];
+        table_d[i] = '0;
+        table_d[i].valid = 1'b1;
+        table_d[i].barrier = bar_ram;
+        table_d[i].timed = !bar_ram && (evq_head.timeout != '0);
+        table_d[i].key = bar_ram ? KEY_W'(bar_t_id_q) : evq_head.loc;
+        table_d[i].pos.wordpair = evq_head.offset[5:4];
+        table_d[i].pos.lane = evq_head.offset[3:2];
         table_d[i].pos.word_size = (evq_head.size == SZ_W);
+        table_d[i].fresh         = !bar_ram && loss_valid_q && (evq_head.loc == loss_loc_q) &&
+                                   !evq_head_before_loss;
         if (bar_ram ? bar_t_abort : ev_park_lost) begin
           table_d[i].answer = 1'b1;
           table_d[i].code   = bar_ram ? ANS_ABORTED : ANS_RECHECK;
@@ -465,7 +476,8 @@ module fau_sync
         table_d[i].buffer = buffer_free_idx;
       end
 
-      // loss of the line
+      // loss of the line, after which no waiter is fresh
+      if (loss_apply) table_d[i].fresh = 1'b0;
       if (loss_match[i] && !table_d[i].answer) begin
         table_d[i].answer = 1'b1;
         table_d[i].code   = ANS_RECHECK;

@@ -10,24 +10,28 @@ module fau_sync_evq
     input  logic          rst_n,
     input  logic          alu_evt_valid,
     input  fau_sync_evt_t alu_evt,
-    input  logic          loss_valid,
-    input  fau_loc_t      loss_loc,
+    input  logic          loss_take,
+    input  fau_loc_t      loss_take_loc,
+    input  logic          loss_apply,
+    output logic          loss_wait,
     output logic          head_valid,
     output logic          head_lost,
+    output logic          head_before_loss,
     output fau_sync_evt_t head_evt,
     input  logic          pop,
     input  fau_loc_t      park_query_loc,
     output logic          park_query_hit,
-    input  fau_loc_t      write_query_loc,
-    output logic          write_query_hit,
     output logic          throttle
 );
 
-  fau_sync_evt_t             evt_q      [DEPTH];
+  fau_sync_evt_t             evt_q        [DEPTH];
   logic          [DEPTH-1:0] busy_q;
   logic          [DEPTH-1:0] lost_q;
   logic          [DEPTH-1:0] park_slot;
   logic          [DEPTH-1:0] write_slot;
+  logic          [DEPTH-1:0] loss_park_q;
+  logic          [DEPTH-1:0] loss_write_q;
+  logic          [DEPTH-1:0] loss_loc_hit;
   logic          [PTR_W-1:0] wr_ptr_q;
   logic          [PTR_W-1:0] rd_ptr_q;
   logic          [CNT_W-1:0] count_q;
@@ -38,14 +42,25 @@ module fau_sync_evq
   endfunction
 
   assign head_valid = (count_q != '0);
-  assign head_evt   = evt_q[rd_ptr_q];
-  assign head_lost  = lost_q[rd_ptr_q];
-  assign throttle   = throttle_q;
+  assign head_evt = evt_q[rd_ptr_q];
+  assign head_lost = lost_q[rd_ptr_q];
+
+  // events of the lost location queued before the loss was taken
+  assign head_before_loss = loss_park_q[rd_ptr_q] || loss_write_q[rd_ptr_q];
+  assign loss_wait = (loss_write_q != '0);
+  assign throttle = throttle_q;
 
   always_comb begin
     for (int slot = 0; slot < DEPTH; slot++) begin
-      park_slot[slot]  = busy_q[slot] && (evt_q[slot].kind == EV_PARK);
+      park_slot[slot] = busy_q[slot] && (evt_q[slot].kind == EV_PARK);
       write_slot[slot] = busy_q[slot] && (evt_q[slot].kind == EV_WRITE);
+      loss_loc_hit[slot] = busy_q[slot] && (evt_q[slot].loc == loss_take_loc);
+      // an event written in the cycle of the take was sent before it
+      if (alu_evt_valid && (wr_ptr_q == PTR_W'(slot))) begin
+        park_slot[slot]    = 1'b0;
+        write_slot[slot]   = 1'b0;
+        loss_loc_hit[slot] = (alu_evt.loc == loss_take_loc);
+      end
     end
   end
 
@@ -53,18 +68,39 @@ module fau_sync_evq
     if (alu_evt_valid) evt_q[wr_ptr_q] <= alu_evt;
   end
 
-  // a loss marks the parks still queued for its location
+  // A taken loss marks the parks and writes of its location queued before it. It waits for
+  // those writes, and once it applies, the parks still queued are answered as lost.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q     <= '0;
-      lost_q     <= '0;
-      wr_ptr_q   <= '0;
-      rd_ptr_q   <= '0;
-      count_q    <= '0;
-      throttle_q <= 1'b0;
+      busy_q       <= '0;
+      lost_q       <= '0;
+      loss_park_q  <= '0;
+      loss_write_q <= '0;
+      wr_ptr_q     <= '0;
+      rd_ptr_q     <= '0;
+      count_q      <= '0;
+      throttle_q   <= 1'b0;
     end else begin
       for (int slot = 0; slot < DEPTH; slot++) begin
-        if (loss_valid && park_slot[slot] && (evt_q[slot].loc == loss_loc)) lost_q[slot] <= 1'b1;
+        if (loss_apply && loss_park_q[slot]) lost_q[slot] <= 1'b1;
+      end
+      if (loss_take) begin
+        for (int slot = 0; slot < DEPTH; slot++) begin
+          loss_park_q[slot]  <= loss_loc_hit[slot] && (park_slot[slot] ||
+              (alu_evt_valid && (wr_ptr_q == PTR_W'(slot)) && (alu_evt.kind == EV_PARK)));
+          loss_write_q[slot] <= loss_loc_hit[slot] && (write_slot[slot] ||
+              (alu_evt_valid && (wr_ptr_q == PTR_W'(slot)) && (alu_evt.kind == EV_WRITE)));
+        end
+        if (pop) begin
+          loss_park_q[rd_ptr_q]  <= 1'b0;
+          loss_write_q[rd_ptr_q] <= 1'b0;
+        end
+      end else begin
+        if (loss_apply) loss_park_q <= '0;
+        if (pop) begin
+          loss_park_q[rd_ptr_q]  <= 1'b0;
+          loss_write_q[rd_ptr_q] <= 1'b0;
+        end
       end
       if (pop) begin
         busy_q[rd_ptr_q] <= 1'b0;
@@ -85,14 +121,6 @@ module fau_sync_evq
     park_query_hit = 1'b0;
     for (int slot = 0; slot < DEPTH; slot++) begin
       if (park_slot[slot] && evt_q[slot].loc == park_query_loc) park_query_hit = 1'b1;
-    end
-  end
-
-  // writes still queued for a lost line
-  always_comb begin
-    write_query_hit = 1'b0;
-    for (int slot = 0; slot < DEPTH; slot++) begin
-      if (write_slot[slot] && evt_q[slot].loc == write_query_loc) write_query_hit = 1'b1;
     end
   end
 
