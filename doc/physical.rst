@@ -480,14 +480,16 @@ after global routing. Setup is repaired where it is worst (WC) and hold where
 it is worst (BC).
 
 ``syn/pnr_figures.tcl`` reads each finished run with the parasitics extracted
-by the flow and writes cells, macros, core area, utilization, unrouted nets
-and the worst and total negative slack for setup and hold at each corner.
+by the flow and writes cells, macros, core area, utilization, unrouted nets,
+the worst and total negative slack for setup and hold at each corner, and the
+worst recovery and removal slack of the asynchronous reset pins at each
+corner. A run in which no reset pin is timed writes no reset line.
 ``syn/pnr_report.py`` prints them together with the last violation count of
-the detailed router, one row per run, and fails on a missing report, on a
-figure it cannot read, and on a run that is not clean. A run without figures
-is printed with the last stage that has a log. A run is clean when every net is routed,
-the router reports no violation and neither corner has negative setup or hold
-slack.
+the detailed router, one row per run, and fails on a missing report or line,
+on a figure it cannot read, and on a run that is not clean. A run without
+figures is printed with the last stage that has a log. A run is clean when
+every net is routed, the router reports no violation and neither corner has
+negative setup, hold, recovery or removal slack.
 
 Gate-level simulation
 ---------------------
