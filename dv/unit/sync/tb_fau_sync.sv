@@ -980,6 +980,122 @@ module tb_fau_sync;
     drain("restore write");
   endtask
 
+  // Waiters of a line, then a write of the line queued behind a held wake, then the loss of the
+  // line 0 to 3 cycles after the write. The write reached the line before it was given up, so a
+  // waiter whose word it changed is answered OK with that word and only the others RECHECK.
+  task automatic phase_loss_behind_write();
+    int held_loc = 2;
+    quiet();
+    for (int gap = 0; gap < 4; gap++) begin
+      int               loc = gap % 2;
+      logic      [ 1:0] row = 2'($urandom);
+      int               held_ids                    [5];
+      int               ids                         [$];
+      logic      [63:0] after_write                 [int];
+      bit               changed                     [int];
+      write_op_t        w;
+      int               pick = $urandom_range(0, 2);
+      int               waited = 0;
+      bit               held = 1'b0;
+
+      // five waiters on the held line, and on the target line one per word of a row and one on
+      // the next row
+      foreach (held_ids[i]) park_at(held_loc, SZ_D, {3'(i), 3'b0}, held_ids[i]);
+      for (int lane = 0; lane < 4; lane++) begin
+        int id;
+        park_at(loc, SZ_W, {row, 2'(lane), 2'b0}, id);
+        ids.push_back(id);
+      end
+      for (int half = 0; half < 2; half++) begin
+        int id;
+        park_at(loc, SZ_D, {row, 1'(half), 3'b0}, id);
+        ids.push_back(id);
+      end
+      begin
+        int id;
+        park_at(loc, SZ_D, {row ^ 2'b01, 4'b0}, id);
+        ids.push_back(id);
+      end
+      run(40);
+
+      // four wakes take every wake buffer and the fifth holds the event queue
+      fill_responses();
+      foreach (held_ids[i]) write_directed(held_loc, i, ~mem[held_loc][i]);
+      while (!held && waited < 20) begin
+        step();
+        held = dut.ev_hold;
+        waited++;
+      end
+      check(held, $sformatf("gap %0d: the event queue is held by a waking write", gap));
+
+      // the target write queues behind the held one
+      w.loc  = loc;
+      w.op   = OP_SWAP;
+      w.size = (pick == 0) ? SZ_W : ((pick == 1) ? SZ_D : SZ_Q);
+      case (w.size)
+        SZ_W: w.offset = {row, 2'($urandom), 2'b0};
+        SZ_D: w.offset = {row, 1'($urandom), 3'b0};
+        default: w.offset = {row, 4'b0};
+      endcase
+      w.a = operand_of(loc, w.size, w.offset) ^
+          (({$urandom, $urandom, $urandom, $urandom} | 128'h1) & size_mask(w.size));
+      w.b = '0;
+      write_op_directed(w);
+      foreach (ids[i]) begin
+        waiter_c waiter = waiters[ids[i]];
+        after_write[ids[i]] = read_word(loc, waiter.offset, waiter.size);
+        changed[ids[i]]     = (after_write[ids[i]] != waiter.cmp);
+      end
+
+      // the loss of the same line
+      run(gap);
+      force_loss_loc = loc;
+      waited = 0;
+      while (force_loss_loc >= 0 && waited < 50) begin
+        step();
+        waited++;
+      end
+      check(force_loss_loc < 0, $sformatf("gap %0d: loss of loc %0d accepted", gap, loc));
+      force_loss_loc = -1;
+      run(10);
+
+      rsp_ready_pct = 100;
+      waited = 0;
+      while (waited < 300 && left_parked(
+          ids
+      )) begin
+        step();
+        waited++;
+      end
+      run(20);
+
+      foreach (ids[i]) begin
+        int id = ids[i];
+        string what = $sformatf(
+            "gap %0d, %s write at %h, waiter %0d", gap, w.size.name(), w.offset, id
+        );
+        if (!answer_status.exists(id)) begin
+          check(1'b0, {what, ": not answered"});
+        end else if (changed[id]) begin
+          check(answer_status[id] == ST_OK && answer_data[id] == {64'b0, after_write[id]},
+                $sformatf(
+                "%s: answered %0d data %h, expected OK %h",
+                what,
+                answer_status[id],
+                answer_data[id],
+                after_write[id]
+                ));
+        end else begin
+          check(answer_status[id] == ST_RECHECK, $sformatf(
+                "%s: answered %0d, expected RECHECK", what, answer_status[id]));
+        end
+        answer_status.delete(id);
+        answer_data.delete(id);
+      end
+    end
+    drain("loss behind write");
+  endtask
+
   // answers blocked at egress while a wake waits and losses stream in
   task automatic phase_loss_flood();
     int id;
@@ -1051,6 +1167,8 @@ module tb_fau_sync;
 
     if (test == "restore_write") begin
       phase_restore_write();
+    end else if (test == "loss_behind_write") begin
+      phase_loss_behind_write();
     end else begin
       phase_random(20000, 1'b0);
       phase_barrier_reset();
