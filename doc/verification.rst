@@ -372,8 +372,8 @@ is under 90%. Annotated sources are written to ``build/cov/report/annotated``,
 where each uncovered point is marked ``%000000``.
 
 One arm is excluded: the default arm of the response case in ``fau_sync.sv``,
-which cannot be reached because the two-bit answer code has an arm for every
-value. A ``verilator coverage_off`` and ``coverage_on`` pragma pair is placed
+which cannot be reached because no entry is given an answer code other than
+the five that have arms. A ``verilator coverage_off`` and ``coverage_on`` pragma pair is placed
 around the arm, so the exclusion moves with it when the file changes.
 
 The figures below are those of release 1.0, when all 98 runs of the lists

@@ -111,7 +111,9 @@ passed. The run before the changes described above took 173.5 core-minutes.
 After this run only the Murphi model `fau_home_pipe`, the documents and one
 line of `dv/mutants/run.sh`, which creates a test's log before watching it,
 were changed. On two cores the run is estimated at about 65 minutes, which
-has not been measured.
+has not been measured. This release adds 21 list lines, and
+its `make coverage` took 1,254 s of wall time on eight cores beside three
+layout runs and a synthesis; its CPU time was not measured.
 
 The changes were first measured on their own parts, on the same machine while
 other jobs kept its load average between 25 and 40, so every figure in the
@@ -167,37 +169,37 @@ the requirements.
 | snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 15, and 14 with background traffic | `make test` (perf_snoop_latency) |
 | snoop next to a hot row in one of its banks, worst of 12 snoops, cycles to the last answer beat | at most 24 | 17 and 16 (seeds 291 and 296) | `make test` (hot_row_bank) |
 | store snoop read, `sched_store_snoop` to the first answer beat offered, slowest of the store unit test's listed seeds | at most 12, the store's share of the 24 | 11 shipped, 10 reduced | `make test`, `make reduced` (store unit test) |
-| top-level and unit tests, shipped build | all pass | 100 passed, 0 failed | `make coverage`, which runs the lists of `make test` |
-| unit tests and short top-level lists of both blocks, reduced build | all pass | 60 passed, 0 failed (40 of the FAU's lists, 20 of `home_reduced.list`), and seed 253 of the store unit test failing as a known issue | `make reduced` |
-| SymbiYosys proofs, reduced build | all pass | 16 passed, 0 failed (14 unbounded, 2 bounded) | `make formal` |
-| planted faults | at most two waived | 29 killed, 1 proved equivalent (M26) | `make mutants` |
-| RTL line coverage | at least 90% | 99.2% (477 of 481) | `make coverage` |
-| RTL branch coverage | at least 90% | 99.2% (974 of 982) | `make coverage` |
+| top-level and unit tests, shipped build | all pass | 108 passed, 0 failed (`top.list` 91, scheduler 1, store 11, sync 5) | `make coverage`, which runs the lists of `make test` |
+| unit tests and short top-level lists of both blocks, reduced build | all pass | 63 passed, 0 failed, before the removal of the recheck path and the loss order (see below) | `make reduced` |
+| SymbiYosys proofs, reduced build | all pass | not run whole on this release, see below | `make formal` |
+| planted faults | at most two waived | not run whole on this release, see below | `make mutants` |
+| RTL line coverage | at least 90% | 99.2% (479 of 483) | `make coverage` |
+| RTL branch coverage | at least 90% | 99.4% (984 of 990) | `make coverage` |
 | cover points of the test plan | every point reached or excluded with a reason | every point reached, 31 excluded | `make coverage` |
-| protocol model `fau_home` | no violation | 412,115 states, no error | `make model` |
-| pipeline model `fau_pipe` | no violation | 677,724 states, no error | `make model` |
-| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | +257.0 ps (438,778 cells, 29 macros) | `make synth` |
-| gate-level netlist, reduced size, `directed_amoadd` seed 1 and `rand_amoadd_few_lines` seed 11 | pass | not run on this release, both passed on the RTL before the scheduler, store and agent changes of the last two releases | `make gates` |
-| gate-level netlist from unknown state, control outputs after reset | known on every cycle | known on every cycle, `fau_ready` set | `make gates` |
+| protocol model `fau_home` | no violation | not run on this release; 412,115 states, no error on the last, and the model was not changed | `make model` |
+| pipeline model `fau_pipe` | no violation | not run on this release; 677,724 states, no error on the last, and the model was not changed | `make model` |
+| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | not run to the end on this release; +257.0 ps (438,778 cells, 29 macros) on the last release's RTL | `make synth` |
+| gate-level netlist, reduced size, `directed_amoadd` seed 1 and `rand_amoadd_few_lines` seed 11 | pass | not run on this release, both passed on the RTL before the scheduler, store and agent changes of the last three releases | `make gates` |
+| gate-level netlist from unknown state, control outputs after reset | known on every cycle | not run on this release; known on every cycle, `fau_ready` set, on the last release's netlist | `make gates` |
 
-The simulation figures were measured on this release. `make synth` was run
-on this release, after the store's snoop bank hold. Its worst setup slack went
-from +282.0 ps to +257.0 ps, inside the scheduler's next-head update, and its
-cell count from 436,624 to 438,778, most of the growth in the scheduler's line
-table. `make gates` was not run again after the snoop bank hold, and the two
-gate-level tests in Verilator were not run on the last netlist either.
-`make model` was run on this release and gave the state counts of both
-results tables for all four models. `make model`, `make synth` and
-`make gates` were run in the last release after
-the changes to the ALU's stall, the bank ranking, the scheduler's issue
-cancel, the partial sums' merge answer and the agent's slices. The models gave
-the same state counts as before. The worst setup slack of `make synth` went
-from +262.7 ps to +282.0 ps and its cell count from 434,309 to 436,624, most
-of the growth in the agent's slices. `make gates` synthesized the
-reduced-size netlist (176,910 cells) and passed the run from unknown state in
-Icarus. Its Verilator build of the netlist was not run, because the machine's
-memory was taken by other runs, so `directed_amoadd` and
-`rand_amoadd_few_lines` were not run on this netlist.
+The test, coverage and cover point figures are from `make coverage` in a
+run of `.ci/run` in a clean clone of this release, with an empty `HOME`.
+That run was still in `make mutants` when the release was made, after every
+equivalence proof of both tables had passed, so the planted faults, the
+proofs and the reduced build have no figures of this release. The sync unit
+test `loss_behind_write` was added after that run. An earlier run of
+`.ci/run` on this release's RTL before its last two changes failed
+`producer_consumer` seed 146, where a waiter was answered RECHECK although a
+write accepted after it had changed its word before the line left, and
+counted two excluded cover points in the power-up state. The
+synchronization unit's losses now wait for the writes of their location
+queued before them, and the cover modules count nothing before the first
+reset. `make reduced` passed (63 passed, 0 failed) on this release's RTL
+before the removal of the recheck path and the loss order. The scheduler and
+store proofs, the two proofs that connect ingress, and the planted faults of
+the scheduler and store unit testbenches were run on the changed units and
+passed or were killed. `make model` was not run, and none of the four models
+was changed. `make synth` was started on this release's RTL before the loss order and was still mapping when the release was made. `make gates` was not run on this release.
 
 ## Layout runs
 
@@ -215,10 +217,42 @@ between units add up to the period with a wire allowance of 100 ps per
 crossing. The constraints and flow settings are described in
 `doc/physical.rst`.
 
-Runs of `make pnr` under the current constraints. A run is clean when every
-net is routed, the router reports no violation and no corner has negative
-slack. A run that did not finish is given with the figures of the last stage
-it completed, from the flow's reports.
+A unit's `rst_n` is the synchronized reset, driven by a flop of the
+synchronizer, so every run gives it port delays like any other input and
+times the recovery and removal of every flop that it resets, at both
+corners. Only the false path from the block's own `rst_n` into the
+synchronizer is left out, and only at the top of each block. `make pnr`
+reports the worst recovery and removal slack of each run beside its setup
+and hold slack, and a run with no timed reset pin fails. A run is clean when
+every net is routed, the router reports no violation and no corner has
+negative setup, hold, recovery or removal slack. A run that did not finish
+is given with the figures of the last stage it completed, from the flow's
+reports.
+
+Runs of `make pnr` on this release's RTL and constraints, with the reset
+timed:
+
+| run | cells | macros | core area (um2) | utilization | WC setup | WC hold | WC recovery | WC removal | BC setup | BC hold | BC recovery | BC removal | DRC | unrouted | clean |
+|-----|------:|-------:|----------------:|------------:|---------:|--------:|------------:|-----------:|---------:|--------:|------------:|-----------:|----:|---------:|-------|
+| `fau_agent` | 11,790 | 2 | 4,932 | 43.5% | +431.4 | +18.4 | +994.2 | +38.0 | +681.1 | +0.9 | +1,094.7 | +35.3 | 0 | 0 | yes |
+| `fau_ingress` | 13,492 | 9 | 8,935 | 42.8% | +131.0 | +72.0 | +953.6 | +105.2 | +357.8 | +7.4 | +1,065.2 | +76.6 | 0 | 0 | yes |
+
+The other runs of this release did not finish before it was made, and none
+of the older runs below timed the reset:
+
+| run | how far it got | figures |
+|-----|----------------|---------|
+| `fau_alu` | detailed routing, unfinished when the release was made | after global routing no setup or hold violation, worst setup slack +146.9 ps |
+| `fau_regs` | global routing, unfinished when the release was made | |
+| `fau_sched` | global routing, stopped to free the machine for the release's tests | after clock tree synthesis no setup violation, worst setup slack +200.6 ps |
+| `fau_sync` | not started, queued behind `fau_alu` | |
+| the store's five runs and `fau_egress` | not started on this release | |
+
+Runs of `make pnr` made before this release, under the port budgets of the
+current constraints but with the false path from `rst_n` in every run, so
+without reset timing, and on the RTL before this release's repairs. A run
+that did not finish is given with the figures of the last stage it
+completed.
 
 | run | attempts | how far it got | figures | clean |
 |-----|---------:|----------------|---------|-------|
@@ -232,7 +266,7 @@ it completed, from the flow's reports.
 | `fau_alu` | 1 | finished | 10,371 cells, no macro, core 3,573 um2, 42.6% utilization; WC setup +148.3, WC hold +57.4, BC setup +231.1, BC hold +14.4 ps, TNS 0; 0 DRC violations, 0 unrouted nets | yes |
 | `fau_egress` | 2 | detailed routing: the router of the second attempt was stopped by the machine running out of memory at 10% of its first pass, and its restart from the stored global routing had not finished when this release was made | after global routing 18,335 cells, 42.1% utilization of a 6,190 um2 core, worst setup slack +431.0 ps and worst hold slack +20.0 ps, no setup or hold violation, no hold buffer | not finished |
 
-The nine runs below were laid out before the current constraints, with 500 ps
+The nine runs below were laid out before the current port budgets, with 500 ps
 of external delay on every port counted from the ideal clock edge, and their
 cells include the hold buffers that those port delays made necessary. Of
 them, ingress, the register file, the agent, the synchronization unit and
@@ -253,8 +287,9 @@ earlier port delays.
 | `fau_store_fill` | 8,964 | 0 | 2,243 | 49.1% | +798.4 | +46.2 | +1,172.4 | +28.1 | 0 | 0 | yes |
 
 Cells per unit before placement. The shipped size is from `make synth` on
-this release, the reduced size from the synthesis that `make gates` ran in
-the last release, the same flow run as `make synth FAU_REDUCED=1`. Macros count as cells.
+the last release's RTL, the reduced size from the synthesis that `make gates`
+ran in the release before it, the same flow run as `make synth FAU_REDUCED=1`.
+Macros count as cells.
 
 | unit | cells, reduced | flops | macros | area (um2) | cells, shipped | flops | area (um2) |
 |------|------:|------:|-------:|-----------:|------:|------:|-----------:|
@@ -313,12 +348,19 @@ requirements.
   the current constraints are clean on this RTL, and no other module run has
   been made on it, so the new splits of the scheduler, the tags, the partial
   sums and the outbound path have not been checked in a layout run.
-- `make pnr` is not clean on every module. Of its twelve runs, only
-  `fau_ingress`, `fau_regs`, `fau_agent`, `fau_sync` and `fau_alu` have been
-  laid out to the end under the current constraints, and all five are clean. The runs of the
-  store, the scheduler and the ALU were made before the RTL changes of the
-  last release for the connections between units, and none of them was
-  repeated on the changed RTL or under this release's port splits. These
+- `make pnr` is not clean on every module. Since this release every run
+  times the reset of its flops, and of the twelve runs only `fau_agent` and
+  `fau_ingress` have been laid out to the end on this release's RTL and
+  constraints, both clean (Layout runs). This release changed the RTL of
+  ingress, the register file, the scheduler, the ALU, the synchronization
+  unit and the agent, and the runs of the register file, the ALU, the
+  synchronization unit and the scheduler were started and had not finished
+  when it was made. Every other run
+  predates both the reset timing and this release's RTL. Before this
+  release, `fau_ingress`, `fau_regs`, `fau_agent`, `fau_sync` and `fau_alu`
+  had been laid out to the end under the current port budgets, all clean,
+  and the runs of the store and the scheduler were made before the RTL
+  changes of the last release for the connections between units. These
   runs were made:
   - `fau_store_banks`: the first attempt stopped in floorplanning, because
     the power grid left an M2 channel above a macro unconnected with 2 um
@@ -349,13 +391,20 @@ requirements.
     killed when the machine ran out of memory. Its best figures are those
     after global routing, with no setup or hold violation (worst setup slack
     +431.0 ps, worst hold slack +20.0 ps).
-- The store unit testbench drops `sync_store_loss_ready` at random, which
-  the synchronization unit does only in reset, and a snoop read of a watched
-  line waits for it. At the reduced size seed 253 of the store unit test
-  reads its banks at once but waits eight cycles in a row for the loss port,
-  and its slowest snoop read is 13 cycles against the store's share of 12
-  (`dv/tests/cases/store_known.list`). The share leaves seven cycles for such
-  waits.
+- A snoop read of a watched line waits for `sync_store_loss_ready`. The
+  synchronization unit holds it low in reset and while the loss before it
+  waits for writes of its location that were queued ahead of it in the event
+  queue (at most 16 events, each taking a cycle unless it waits for a wake
+  buffer, which waits for a response lane). The store's share of the snoop
+  budget leaves seven cycles for such waits. No test measures a snoop whose
+  loss waits behind queued writes, and no directed test drives a loss behind
+  a queued write of its location; `producer_consumer` seed 146 of
+  `dv/tests/cases/top.list` reached the order in which it matters.
+- The scoreboard's check that a waiter whose word was changed is not
+  answered RECHECK or TIMEOUT uses only operations that return a value, so a
+  merged non-returning add that changes a watched word is caught only
+  through the watchdog or a later read. No test sends a stray fill beat on a
+  tracker that has a ReadOwn outstanding.
 - The two gate-level tests of `make gates` in Verilator (`directed_amoadd`
   and `rand_amoadd_few_lines`) were not run on the netlist of this release.
   The build was stopped after 9 of its 128 files to keep memory free for
@@ -460,17 +509,17 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | first fill beat of a request for an unheld line, idle home, cycles after acceptance | at most 52 (memory 40 plus 12) | 52, and 52 with the FAU as requester | `make test` (perf_first_fill, plug_idle_fill_latency) |
 | 64 agents asking for ownership of one line | served in arrival order | in arrival order, 38.9 cycles per grant | `make test` (one_line_64_agents) |
 | FAU random lines through the home, ops per cycle | at least 0.45 | 0.466 to 0.472 on seeds 1 to 16 (mean 0.468), of which seeds 1 to 5, 13 and 14 are in `dv/tests/cases/home_fau.list` | `make test-home` (plug_perf_random_lines), seeds 1 to 16 on the plugged testbench of `make test` |
-| home node tests | all pass | 124 passed, 0 failed (16 snoop filter unit, 91 top-level, 17 with the FAU plugged in) | `make coverage`, which runs the lists of `make test-home` |
-| RTL line coverage | at least 90% | 99.0% (384 of 388), the FAU-plugged testbench included | `make coverage` |
-| RTL branch coverage | at least 90% | 98.8% (747 of 756) | `make coverage` |
+| home node tests | all pass | 134 passed, 0 failed (16 snoop filter unit, 99 top-level, 19 with the FAU plugged in) | `make coverage`, which runs the lists of `make test-home` |
+| RTL line coverage | at least 90% | 99.2% (392 of 395), the FAU-plugged testbench included | `make coverage` |
+| RTL branch coverage | at least 90% | 99.7% (776 of 778) | `make coverage` |
 | cover points of the test plan | every point reached or excluded with a reason | 66 of 66 reached | `make coverage` |
-| SymbiYosys proofs, reduced build | all pass | 7 passed, 0 failed (5 unbounded, 2 bounded) | `make formal` |
-| message model `fau_home_node` | no violation | 443,682 states, no error | `make model` |
-| pipeline model `fau_home_pipe` | no violation | 734,042 states, no error | `make model` |
-| planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent (M08, M12, M14, M20, M31, M33), none waived | `make mutants` |
-| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -283.5 ps (641,337 cells, 72 macros, total -37,205.7 ps) (missed, see Known issues) | `make synth-home` |
+| SymbiYosys proofs, reduced build | all pass | not run on this release; 7 passed, 0 failed (5 unbounded, 2 bounded) on the last | `make formal` |
+| message model `fau_home_node` | no violation | not run on this release; 443,682 states, no error on the last, and the model was not changed | `make model` |
+| pipeline model `fau_home_pipe` | no violation | not run on this release; 734,042 states, no error on the last, and the model was not changed | `make model` |
+| planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | not run whole on this release; the six equivalence proofs (M08, M12, M14, M20, M31, M33) passed | `make mutants` |
+| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | not run on this release; -283.5 ps (641,337 cells, 72 macros, total -37,205.7 ps) on the last (missed, see Known issues) | `make synth-home` |
 
-Cells per unit before placement, from the run of `make synth-home` above, at
+Cells per unit before placement, from the last run of `make synth-home` before this release, at
 the shipped size. Macros count as cells.
 
 | unit | cells | flops | macros | area (um2) |
@@ -524,7 +573,23 @@ from. Macros count as cells.
 | `fau_home_regs` | 5,519 | 693 | 0 | 722.0 |
 | `fau_home_top` | 205,068 | 23,025 | 72 | 49,425.1 |
 
-Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
+Runs of `make pnr-home` on this release's RTL and constraints, with the
+reset timed as for the FAU and the same meaning of clean:
+
+| run | cells | macros | core area (um2) | utilization | WC setup | WC hold | WC recovery | WC removal | BC setup | BC hold | BC recovery | BC removal | DRC | unrouted | clean |
+|-----|------:|-------:|----------------:|------------:|---------:|--------:|------------:|-----------:|---------:|--------:|------------:|-----------:|----:|---------:|-------|
+| `fau_home_regs` | 6,277 | 0 | 1,923 | 41.7% | +115.3 | +41.9 | +888.4 | +41.9 | +158.6 | +15.6 | +1,042.8 | +37.9 | 0 | 0 | yes |
+| `fau_home_mem` | 16,248 | 0 | 5,679 | 42.1% | +221.8 | +20.0 | +979.8 | +20.0 | +336.9 | +15.6 | +1,064.9 | +29.5 | 0 | 0 | yes |
+
+The snoop engine's run on this release's RTL (its second attempt) reached
+detailed routing. After global routing it had no setup or hold violation,
+with +101.6 ps of worst setup slack, and its detailed router was killed at
+50% of its first pass when the machine ran out of memory, at 10.0 GB of its
+own beside other runs. The memory interface's run above is its second
+attempt, after the first was killed the same way.
+
+Runs of `make pnr-home` made before this release, without reset timing and
+on the RTL before this release's repairs:
 
 | run | attempts | how far it got | figures | clean |
 |-----|---------:|----------------|---------|-------|
@@ -598,8 +663,13 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   and 7) and do not reach a full line table. The order among several waiters
   of one set, the snoop engine, the data path, ingress and the register file
   have no proof.
-- Of the home node's layout runs only those of the data path (second attempt)
-  and the register file are finished, and both are clean. The snoop filter's
+- Of the home node's layout runs, only those of the register file and the
+  memory interface have been laid out to the end on this release's RTL and
+  constraints, with the reset timed, and both are clean. The snoop engine's
+  second attempt, on its new channel hold, had no setup or hold violation
+  after global routing (+101.6 ps) and its detailed router was killed when
+  the machine ran out of memory. The data path's clean run and every other
+  run predate the reset timing, and none was repeated. The snoop filter's
   second attempt, with the lookup ports budgeted as flop outputs, met setup
   and hold after placement and clock tree synthesis, failed setup by 100.9 ps
   and hold by 30.0 ps after global routing, and was stopped before detailed
@@ -607,20 +677,21 @@ Runs of `make pnr-home`, with the same meaning of clean as for the FAU.
   choice and the direct lookup's bank check into the macro address. Both of
   its attempts were made on the RTL before the snoop filter's update queue,
   which now takes every update into flops before it reaches a bank, and no
-  run has been made on the queue. The memory interface's run had no setup or
-  hold violation after global routing (worst setup slack +183.2 ps), and its
-  detailed router was killed when the machine ran out of memory. The snoop
-  engine's run missed setup by 5.2 ps after global routing, from
-  `agent_home_snp_ready` through the snoop taken into the lost flags, and was
-  stopped. The RTL now keeps the snoop taken out of that check, and the run
-  has not been repeated on it. Ingress missed setup by 0.3 ps after global
+  run has been made on the queue. Ingress missed setup by 0.3 ps after global
   routing on its 450 ps part of the CompAck valid (`agent_home_ack` through
   the agent's ready into `ingress_table_ack_valid`) and was stopped in
   detailed routing. The line table (96,958 cells at the reduced size,
   `make synth-home REDUCED=1`) is over the size of a run. It can be laid out
   in submodule runs once its own logic is a module, its inner connections
   have budgets and its outbound part gets a core that holds 8,682 port bits
-  (`doc/physical.rst`).
+  (`doc/physical.rst`). `make synth-home` was not run on this release's RTL.
+  The snoop engine alone at the reduced size, synthesized by the flow's own
+  make, gave +340.3 ps of worst setup slack before placement, with the path
+  from `agent_home_snp_ready` to the take flop at +933 ps.
+- A snoop that is not taken stays on the channel for up to four cycles
+  before the next snoop is shown, so an agent whose snoop queue is full holds
+  the snoops of other agents back by up to four cycles each time it comes
+  round.
 - The snoop filter's updates wait in a four-slot queue, release their claim
   as they are taken and give way once to the lookups of their bank, and the
   sweep takes its bank ahead of a lookup that skips the input register. No
