@@ -50,7 +50,7 @@ reference model.
 | OWNED and PASSTHRU regions (16), changed at run time with APPLY once no op of the region is in flight, requests accepted before the write checked against the old table | `passthru`, `region_change_in_flight`, `apply_during_release`, `accepted_before_apply` |
 | Merging of non-returning adds into per-line partials in OWNED regions, folded on write-back and snoop | `partial_eviction`, `evict_merged`, `clean_merge_evict`, `clean_merge_fold`, `clean_merge_snoop`, `merge_watched` |
 | 64 hardware barriers with reset, in every request size | `barrier`, `barrier_quad`, `barrier_reset_release` |
-| 256-entry wait table for WAITNE, woken by the write that changes its word, RECHECK on line loss, time-out and RETRY | `waitne_write`, `waitne_write_undo`, `waitne_word`, `waitne_timeout`, `waitne_snoop`, `waitne_evict`, `wait_table_full`, `wait_way_all_pinned`, `timeout_under_recheck`, `dv/unit/sync` |
+| 256-entry wait table for WAITNE, woken by the write that changes its word, RECHECK on line loss, time-out and RETRY | `waitne_write`, `waitne_write_undo`, `waitne_word`, `waitne_timeout`, `waitne_snoop`, `waitne_evict`, `wait_table_full`, `wait_way_all_pinned`, `timeout_under_recheck`, `restore_write` and `loss_behind_write` (`dv/unit/sync`) |
 | Synchronization programs beside random atomics | `ticket_lock`, `producer_consumer` |
 | Reset in mid-traffic, asserted at any point of a cycle and entered at a clock edge, and an access in the first cycle after reset | `reset_mid_traffic`, `reset_async`, `rand_init` |
 | APB4 register file, described for software in `sw/fau_regs.h` | `errors`, `region_change_in_flight`, `rand_init` |
@@ -396,10 +396,10 @@ requirements.
   waits for writes of its location that were queued ahead of it in the event
   queue (at most 16 events, each taking a cycle unless it waits for a wake
   buffer, which waits for a response lane). The store's share of the snoop
-  budget leaves seven cycles for such waits. No test measures a snoop whose
-  loss waits behind queued writes, and no directed test drives a loss behind
-  a queued write of its location; `producer_consumer` seed 146 of
-  `dv/tests/cases/top.list` reached the order in which it matters.
+  budget leaves seven cycles for such waits. No test measures the snoop
+  latency of a snoop whose loss waits behind queued writes. The order itself
+  is driven by `loss_behind_write` in the sync unit test and was reached by
+  `producer_consumer` seed 146 of `dv/tests/cases/top.list`.
 - The scoreboard's check that a waiter whose word was changed is not
   answered RECHECK or TIMEOUT uses only operations that return a value, so a
   merged non-returning add that changes a watched word is caught only
