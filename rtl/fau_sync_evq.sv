@@ -28,10 +28,10 @@ module fau_sync_evq
   logic          [DEPTH-1:0] busy_q;
   logic          [DEPTH-1:0] lost_q;
   logic          [DEPTH-1:0] park_slot;
-  logic          [DEPTH-1:0] write_slot;
   logic          [DEPTH-1:0] loss_park_q;
   logic          [DEPTH-1:0] loss_write_q;
-  logic          [DEPTH-1:0] loss_loc_hit;
+  logic          [DEPTH-1:0] take_park;
+  logic          [DEPTH-1:0] take_write;
   logic          [PTR_W-1:0] wr_ptr_q;
   logic          [PTR_W-1:0] rd_ptr_q;
   logic          [CNT_W-1:0] count_q;
@@ -53,14 +53,26 @@ module fau_sync_evq
   always_comb begin
     for (int slot = 0; slot < DEPTH; slot++) begin
       park_slot[slot] = busy_q[slot] && (evt_q[slot].kind == EV_PARK);
-      write_slot[slot] = busy_q[slot] && (evt_q[slot].kind == EV_WRITE);
-      loss_loc_hit[slot] = busy_q[slot] && (evt_q[slot].loc == loss_take_loc);
-      // an event written in the cycle of the take was sent before it
+    end
+  end
+
+  // events of the location of a loss taken now, the one written in this cycle included,
+  // because it was sent before the loss
+  always_comb begin
+    logic     queued;
+    fau_loc_t loc;
+    fau_evt_e kind;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      queued = busy_q[slot];
+      loc    = evt_q[slot].loc;
+      kind   = evt_q[slot].kind;
       if (alu_evt_valid && (wr_ptr_q == PTR_W'(slot))) begin
-        park_slot[slot]    = 1'b0;
-        write_slot[slot]   = 1'b0;
-        loss_loc_hit[slot] = (alu_evt.loc == loss_take_loc);
+        queued = 1'b1;
+        loc    = alu_evt.loc;
+        kind   = alu_evt.kind;
       end
+      take_park[slot]  = queued && (loc == loss_take_loc) && (kind == EV_PARK);
+      take_write[slot] = queued && (loc == loss_take_loc) && (kind == EV_WRITE);
     end
   end
 
@@ -85,26 +97,16 @@ module fau_sync_evq
         if (loss_apply && loss_park_q[slot]) lost_q[slot] <= 1'b1;
       end
       if (loss_take) begin
-        for (int slot = 0; slot < DEPTH; slot++) begin
-          loss_park_q[slot]  <= loss_loc_hit[slot] && (park_slot[slot] ||
-              (alu_evt_valid && (wr_ptr_q == PTR_W'(slot)) && (alu_evt.kind == EV_PARK)));
-          loss_write_q[slot] <= loss_loc_hit[slot] && (write_slot[slot] ||
-              (alu_evt_valid && (wr_ptr_q == PTR_W'(slot)) && (alu_evt.kind == EV_WRITE)));
-        end
-        if (pop) begin
-          loss_park_q[rd_ptr_q]  <= 1'b0;
-          loss_write_q[rd_ptr_q] <= 1'b0;
-        end
-      end else begin
-        if (loss_apply) loss_park_q <= '0;
-        if (pop) begin
-          loss_park_q[rd_ptr_q]  <= 1'b0;
-          loss_write_q[rd_ptr_q] <= 1'b0;
-        end
+        loss_park_q  <= take_park;
+        loss_write_q <= take_write;
+      end else if (loss_apply) begin
+        loss_park_q <= '0;
       end
       if (pop) begin
-        busy_q[rd_ptr_q] <= 1'b0;
-        rd_ptr_q         <= next_ptr(rd_ptr_q);
+        loss_park_q[rd_ptr_q]  <= 1'b0;
+        loss_write_q[rd_ptr_q] <= 1'b0;
+        busy_q[rd_ptr_q]       <= 1'b0;
+        rd_ptr_q               <= next_ptr(rd_ptr_q);
       end
       if (alu_evt_valid) begin
         busy_q[wr_ptr_q] <= 1'b1;
