@@ -1001,13 +1001,17 @@ module tb_fau_sync;
       // five waiters on the held line, and on the target line one per word of a row and one on
       // the next row
       foreach (held_ids[i]) park_at(held_loc, SZ_D, {3'(i), 3'b0}, held_ids[i]);
+      // at the reduced size (8 waiters, one of them the filler of the response queue) the
+      // target row keeps one word
       for (int lane = 0; lane < 4; lane++) begin
         int id;
+        if (NUM_WAITERS < 12 && lane != 2'(gap)) continue;
         park_at(loc, SZ_W, {row, 2'(lane), 2'b0}, id);
         ids.push_back(id);
       end
       for (int half = 0; half < 2; half++) begin
         int id;
+        if (NUM_WAITERS < 12) continue;
         park_at(loc, SZ_D, {row, 1'(half), 3'b0}, id);
         ids.push_back(id);
       end
