@@ -29,7 +29,8 @@
 /* STATUS */
 #define FAU_STATUS_APPLY_PENDING (1u << 0)
 #define FAU_STATUS_LOG_NOT_EMPTY (1u << 1)
-#define FAU_STATUS_LOG_OVERFLOW  (1u << 2)
+#define FAU_STATUS_LOST_NOT_ZERO (1u << 2) /* the lost count of LOG_COUNT is not zero */
+#define FAU_STATUS_LOG_OVERFLOW  FAU_STATUS_LOST_NOT_ZERO /* the same bit, its earlier name */
 
 /* APPLY */
 #define FAU_APPLY_MASK           0x0000FFFFu
