@@ -60,7 +60,23 @@ measured.
 Units
 -----
 
-==================  ===========================================================
+==================  ==================================================================
+Module              Job
+==================  ==================================================================
+``fau_ingress``     credit accept, request buffer, decode and checks, error responses,
+                    credit return
+``fau_sched``       line table with CAM, per-line lists, line states, issue, merge
+                    decision, snoop stop and drain, region in-flight tracking
+``fau_store``       ordered tag pipeline, state, pseudo-LRU, victim choice, data banks
+                    and their arbitration, landing buffer, outbound line path, partials
+``fau_alu``         stages I, R, D, X, W, row bypass, forwarding loop, every operation
+``fau_agent``       trackers, ReadOwn, CompAck, fills, write-back channel, snoop channel
+``fau_sync``        barrier contexts, wait table, wake buffers, time-out sweep
+``fau_egress``      response arbitration and response credits
+``fau_regs``        APB register file, region table, apply, error log, interrupt
+``fau_ready_ctrl``  reset synchronizer and the ready output
+==================  ==================================================================
+
 Pipelines
 ---------
 
@@ -396,12 +412,21 @@ changed 32-bit lanes in ``changed``. Losses arrive on ``store_sync_loss``.
 
 The store reports a loss only for a line whose watched bit is set when its
 read-out is summed, and it holds the read-out's completion until
-``sync_store_loss_ready`` takes the loss. The synchronization unit applies a
-loss to the wait table in the next cycle and marks the parks of that location
-still in the event queue, which are entered already answered RECHECK. Losses
-never enter the event queue, because its head can wait for a response lane and
-so for response credits. The ready is therefore low only in reset, and neither
-a snoop answer nor a write-back ever depends on response credits.
+``sync_store_loss_ready`` takes the loss. The synchronization unit then marks
+the parks and writes of that location in the event queue, the event written in
+the same cycle included, because they were sent before the loss. The loss is
+applied to the wait table once the marked writes have left the queue, since
+such a write may have changed a waiter's word before the line left, and that
+waiter is then answered OK. When the loss applies, the waiters of the location
+are answered RECHECK and the marked parks still queued are entered already
+answered RECHECK. Until then only the marked writes can wake those waiters,
+and a waiter that parks on the location from a later park is not answered by
+the loss.
+
+Losses never enter the event queue. The ready is low in reset and while a
+taken loss waits for its marked writes. A marked write can wait for a wake
+buffer, and an event ahead of it for a response lane, so the snoop answer or
+write-back of a watched line can wait for response credits.
 
 A WAITNE answered RETRY runs the same unwatch check as a freed waiter.
 An arrival with a disagreeing count is logged on ``sync_regs_log`` as

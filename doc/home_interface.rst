@@ -72,11 +72,15 @@ and the source keeps a transfer valid and unchanged until it is taken. The
 fill and snoop channels are different. The fabric behind them keeps one queue
 per agent and signals a ready per agent. A fill beat or snoop transfers in a
 cycle where the valid is high and the ready bit of its ``agent`` is high. The
-home may change or withdraw a fill beat or snoop that has not been taken, so
-one agent with a full queue never holds the channel for the others. The
-fabric delivers each agent's fill beats and snoops in the order it took them.
-The two beats of one fill go in consecutive transfers of the fill channel,
-with no other fill beat between them.
+home may change or withdraw a fill beat that has not been taken, so one agent
+with a full fill queue never holds the fill channel for the others. While
+its agent's ready bit stays high, a snoop that has not been taken stays on the
+channel unchanged until it is taken, or until it has been shown for four
+cycles in a row and another snoop waits behind it. An agent with a full snoop
+queue therefore holds back the snoops of the other agents for at most four
+cycles at a time. The fabric delivers each agent's fill beats and snoops in
+the order it took them. The two beats of one fill go in consecutive transfers
+of the fill channel, with no other fill beat between them.
 
 Messages
 --------
@@ -293,7 +297,9 @@ the write buffer is full                    the write-back channel waits until a
                                             wait in the request buffer and two ahead of it
 fills and snoops for many agents            each agent's fills are sent in the order the home
                                             decided them, snoops of different lines in any
-                                            order, and a full queue holds only its own agent
+                                            order. A full fill queue holds only its own
+                                            agent, and a full snoop queue holds the other
+                                            agents' snoops for at most four cycles at a time
 ==========================================  ===================================================
 
 Errors
