@@ -74,9 +74,9 @@ per agent and signals a ready per agent. A fill beat or snoop transfers in a
 cycle where the valid is high and the ready bit of its ``agent`` is high. The
 home may change or withdraw a fill beat that has not been taken, so one agent
 with a full fill queue never holds the fill channel for the others. While
-its agent's ready bit stays high, a snoop that has not been taken stays on the
-channel unchanged until it is taken, or until it has been shown for four
-cycles in a row and another snoop waits behind it. An agent with a full snoop
+its agent is out of reset (``agent_home_ready`` high), a snoop that has not
+been taken stays on the channel unchanged until it is taken, or until it has
+been shown for four cycles in a row and another snoop waits behind it. An agent with a full snoop
 queue therefore holds back the snoops of the other agents for at most four
 cycles at a time. The fabric delivers each agent's fill beats and snoops in
 the order it took them. The two beats of one fill go in consecutive transfers
