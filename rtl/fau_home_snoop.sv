@@ -81,6 +81,8 @@ module fau_home_snoop
   logic             [ HOME_AGENT_W-1:0]                  pick_agent_q;
   logic             [     HOME_LTE-1:0]                  entry_waiting;
   logic             [     HOME_LTE-1:0]                  entry_gnt;
+  logic             [   HOME_LTE_W-1:0]                  entry_last_q   [HOME_AGENTS];
+  logic             [     HOME_LTE-1:0]                  entry_after;
   logic                                                  choice_found;
   logic                                                  choice_take;
   home_snp_t                                             choice;
@@ -253,15 +255,25 @@ module fau_home_snoop
     if (!pick_valid_q || !agent_alive[pick_agent_q]) entry_waiting = '0;
   end
 
-  fau_rr_arb #(
-      .N(HOME_LTE)
-  ) u_entry_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (entry_waiting),
-      .advance(choice_take),
-      .gnt    (entry_gnt)
-  );
+  // Each agent goes round its own jobs from the one it took last, so that the picks of other
+  // agents cannot keep one of its jobs waiting.
+  always_comb begin
+    logic [HOME_LTE-1:0] masked;
+    for (int j = 0; j < HOME_LTE; j++) begin
+      entry_after[j] = (HOME_LTE_W'(j) > entry_last_q[pick_agent_q]);
+    end
+    masked = entry_waiting & entry_after;
+    entry_gnt = (masked != '0) ? (masked & ~(masked - 1'b1)) :
+                                 (entry_waiting & ~(entry_waiting - 1'b1));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int a = 0; a < HOME_AGENTS; a++) entry_last_q[a] <= HOME_LTE_W'(HOME_LTE - 1);
+    end else if (choice_take) begin
+      entry_last_q[pick_agent_q] <= lte_index(entry_gnt);
+    end
+  end
 
   always_comb begin
     choice_line  = '0;
@@ -433,8 +445,8 @@ module fau_home_snoop
   assign open_set = rsp_take && rsp_live && !rsp_continues && rsp.hit && !rsp.beat;
   // a hit whose agent goes down before its beat 1 is dropped quietly, from the cycle its ready
   // falls at the port, since another agent's response may be taken in that cycle
-  assign open_lost = open_q && !(agent_alive[open_agent_q] && agent_home_ready[open_agent_q])
-      && !rsp_held[open_agent_q];
+  assign open_lost = open_q && open_good_q &&
+      !(agent_alive[open_agent_q] && agent_home_ready[open_agent_q]) && !rsp_held[open_agent_q];
   assign open_clear = (rsp_take && rsp_live) || open_lost;
 
   always_ff @(posedge clk or negedge rst_n) begin
