@@ -57,8 +57,9 @@ home                    memory of 64-byte lines, fills after a configurable
                         its own schedule for a second caching agent that may
                         then write the line, backpressure within the
                         specification's bounds, protocol invariants checked
-                        after every change, and fill beats of no ReadOwn on
-                        a directed test's request
+                        after every change, and on a directed test's request
+                        stray fill beats between fills, just ahead of a
+                        tracker's fill or between its two beats
 APB driver              register accesses, checks the two-cycle completion
 scoreboard              exactly one response per request, status per the
                         check order against the region table that was active
@@ -151,6 +152,11 @@ accepted_before_apply       a request accepted 1 to 4 cycles before the APPLY
                             then random traffic across applies
 log_fill_tracker_tag        fill beats of no ReadOwn, logged with the tracker in
                             tag bits 5:0 and the beat in bit 6
+stray_fill_outstanding      every tracker waiting for its fill, then in each of
+                            two rounds up to four trackers, the highest
+                            included, get a beat 1 ahead of their fill and a
+                            second beat 0 between its beats, each logged with
+                            the ReadOwn's address, and the fills install
 reset_async                 ``rst_n`` asserted a few picoseconds before a rising
                             edge in mid-traffic, the unit entering reset at the
                             second edge after it
@@ -196,7 +202,7 @@ variable adds ``-DFAU_REDUCED`` to Verilator and slang, has Yosys read the
 design through ``syn/elab_reduced.ys``, and places every build under
 ``build/reduced``. The unit testbenches run their own lists unchanged, and the
 top level runs the short list ``dv/tests/cases/top_reduced.list``: random
-tests, ``directed_amoadd`` and five directed tests whose sizes follow the
+tests, ``directed_amoadd`` and the directed tests whose sizes follow the
 build. The home node's top-level testbench runs
 ``dv/tests/cases/home_reduced.list`` at the reduced sizes of
 ``fau_home_pkg``. The reference model and the testbenches take their sizes from

@@ -2691,6 +2691,101 @@ class fau_tests;
     env.drain();
   endtask
 
+  // Every tracker waits for its fill. A few of them get a beat 1 ahead of their fill, in the
+  // first round ahead of every fill and in the second just ahead of their own, and a second
+  // beat 0 between the beats of their fill.
+  task stray_fill_outstanding();
+    start();
+    for (int round = 0; round < 2; round++) begin
+      int            picks    [$];
+      int            targets  [$];
+      bit            chosen   [int];
+      tb_op          ops      [$];
+      int            first;
+      int            strays;
+      longint        deadline;
+      bit     [31:0] count;
+
+      if (round == 0) picks = '{0, NUM_TRACKERS / 3, 2 * NUM_TRACKERS / 3, NUM_TRACKERS - 1};
+      else picks = '{1, $urandom_range(NUM_TRACKERS - 1), NUM_TRACKERS - 2, NUM_TRACKERS - 1};
+      foreach (picks[k]) begin
+        if (!chosen.exists(picks[k])) targets.push_back(picks[k]);
+        chosen[picks[k]] = 1;
+      end
+      read_reg_expect(12'h018, 32'h0, $sformatf("round %0d: LOG_COUNT before the strays", round));
+
+      // two operations on each line, one in each half
+      env.home.fill_hold = 1;
+      for (int i = 0; i < NUM_TRACKERS; i++) begin
+        bit [47:0] addr = {owned_line(9000 + 64 * round + i), 6'd0};
+        ops.push_back(env.make(i, OP_ADD, SZ_D, addr + 48'd8, {64'd0, rand64()}));
+        ops.push_back(env.make(i, OP_XOR, SZ_D, addr + 48'd40, {64'd0, rand64()}));
+      end
+      send_all(ops);
+      deadline = tb_report::cycle + 2000;
+      while (env.home.trk_line.num() < NUM_TRACKERS && tb_report::cycle < deadline) env.cycles(1);
+      if (env.home.trk_line.num() != NUM_TRACKERS)
+        tb_report::error($sformatf("round %0d: %0d trackers busy", round, env.home.trk_line.num()));
+
+      first = env.home.stray_takes.size();
+      foreach (targets[k]) begin
+        fau_fill_t ahead;
+        fau_fill_t between;
+        if (!env.home.trk_line.exists(targets[k]))
+          tb_report::error($sformatf("round %0d: tracker %0d has no ReadOwn", round, targets[k]));
+        ahead.trk = TRK_W'(targets[k]);
+        ahead.beat = 1'b1;
+        ahead.data = {rand64(), rand64(), rand64(), rand64()};
+        between.trk = TRK_W'(targets[k]);
+        between.beat = 1'b0;
+        between.data = {rand64(), rand64(), rand64(), rand64()};
+        if (round == 0) env.home.stray_beats.push_back(ahead);
+        else env.home.strays_ahead.push_back(ahead);
+        env.home.strays_between.push_back(between);
+      end
+      strays = 2 * targets.size();
+      env.home.fill_hold = 0;
+      wait_all(ops, 5000);
+      deadline = tb_report::cycle + 200;
+      while (env.home.stray_takes.size() < first + strays && tb_report::cycle < deadline) begin
+        env.cycles(1);
+      end
+      if (env.home.stray_takes.size() != first + strays) begin
+        tb_report::error($sformatf(
+                         "round %0d: %0d of %0d stray fill beats taken",
+                         round,
+                         env.home.stray_takes.size() - first,
+                         strays
+                         ));
+      end
+      env.cycles(20);
+
+      // the log in the order the beats were taken
+      env.read_reg(12'h018, count);
+      if (count != 32'(strays)) begin
+        tb_report::error(
+            $sformatf(
+            "round %0d: LOG_COUNT read %h after %0d stray fill beats", round, count, strays));
+      end
+      for (int i = first; i < env.home.stray_takes.size(); i++) begin
+        stray_take_t take = env.home.stray_takes[i];
+        bit [7:0] tag = {1'b0, take.beat.beat, 6'(take.beat.trk)};
+        bit [31:0] info = {tag, 8'd0, 6'd0, 2'd0, 4'd0, 4'(ST_LOG_FILL)};
+        bit [47:0] addr = {take.line, 6'd0};
+        string what = $sformatf(
+            "round %0d, tracker %0d beat %0d", round, take.beat.trk, take.beat.beat
+        );
+        if (!take.outstanding) tb_report::error({what, ": taken with no ReadOwn outstanding"});
+        read_reg_expect(12'h020, info, {"LOG_INFO of ", what});
+        read_reg_expect(12'h024, addr[31:0], {"LOG_ADDR_LO of ", what});
+        read_reg_expect(12'h028, {16'd0, addr[47:32]}, {"LOG_ADDR_HI of ", what});
+        env.write_reg(12'h01c, 32'h1);
+      end
+      read_reg_expect(12'h018, 32'h0, $sformatf("round %0d: LOG_COUNT after popping", round));
+    end
+    env.drain();
+  endtask
+
   task run(string name);
     case (name)
       "directed_amoadd":           directed_amoadd();
@@ -2747,6 +2842,7 @@ class fau_tests;
       "waitne_write_undo":         waitne_write_undo();
       "accepted_before_apply":     accepted_before_apply();
       "log_fill_tracker_tag":      log_fill_tracker_tag();
+      "stray_fill_outstanding":    stray_fill_outstanding();
       default:                     tb_report::error($sformatf("unknown test %s", name));
     endcase
   endtask

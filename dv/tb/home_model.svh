@@ -4,6 +4,13 @@ typedef struct {
   longint due;
 } fill_job_t;
 
+// a stray beat as the unit took it, with the tracker's ReadOwn if one was outstanding
+typedef struct {
+  fau_fill_t beat;
+  bit        outstanding;
+  line_t     line;
+} stray_take_t;
+
 class home_model;
   localparam int HOME = 0;
   localparam int GRANTED = 1;
@@ -28,6 +35,13 @@ class home_model;
   fau_fill_t                stray_beats            [     $];
   bit                       stray_active;
   longint                   stray_taken;
+  stray_take_t              stray_takes            [     $];
+
+  // beats of a tracker sent just ahead of its fill or between the fill's two beats
+  fau_fill_t                strays_ahead           [     $];
+  fau_fill_t                strays_between         [     $];
+  bit                       fill_stray;
+  int                       fill_stray_index;
 
   bit                       wb_active;
   line_t                    wb_line;
@@ -130,6 +144,9 @@ class home_model;
     fill_active = 0;
     stray_beats.delete();
     stray_active = 0;
+    strays_ahead.delete();
+    strays_between.delete();
+    fill_stray = 0;
     wb_active = 0;
     snp_pending = 0;
     snp_out = 0;
@@ -181,6 +198,23 @@ class home_model;
     job.due = tb_report::cycle + longint'(cfg.fill_latency)
               + (cfg.fill_jitter > 0 ? longint'($urandom_range(cfg.fill_jitter)) : 0);
     fills.push_back(job);
+  endfunction
+
+  function void take_stray(fau_fill_t f);
+    stray_take_t t;
+    t.beat = f;
+    t.outstanding = trk_line.exists(int'(f.trk));
+    t.line = t.outstanding ? trk_line[int'(f.trk)] : '0;
+    if (cfg.trace)
+      $display("TRACE @%0d stray fill tracker %0d beat %0d", tb_report::cycle, f.trk, f.beat);
+    stray_takes.push_back(t);
+    stray_taken++;
+  endfunction
+
+  // first beat of the queue that belongs to the active fill's tracker
+  function int stray_index(fau_fill_t beats[$]);
+    foreach (beats[i]) if (int'(beats[i].trk) == fill_job.trk) return i;
+    return -1;
   endfunction
 
   function void line_returned(home_line h, line_data_t data, longint first);
@@ -314,11 +348,16 @@ class home_model;
         check_line(h);
       end
     end
+    fill_stray = 0;
     if (fill_active && !(fill_beat == 1 && $urandom_range(99) < cfg.fill_gap_pct)) begin
       fau_fill_t f;
       f.trk = TRK_W'(fill_job.trk);
       f.beat = fill_beat;
       f.data = fill_beat ? fill_line_data[511:256] : fill_line_data[255:0];
+      fill_stray_index = fill_beat ? stray_index(strays_between) : stray_index(strays_ahead);
+      fill_stray = fill_stray_index >= 0;
+      if (fill_stray)
+        f = fill_beat ? strays_between[fill_stray_index] : strays_ahead[fill_stray_index];
       vif.home_fau_fill = f;
       vif.home_fau_fill_valid = 1;
     end else if (stray_active) begin
@@ -381,12 +420,18 @@ class home_model;
       check_line(h);
     end
 
-    if (stray_active && vif.home_fau_fill_valid && vif.fau_home_fill_ready) begin
-      void'(stray_beats.pop_front());
-      stray_taken++;
-    end
+    if (stray_active && vif.home_fau_fill_valid && vif.fau_home_fill_ready)
+      take_stray(stray_beats.pop_front());
 
-    if (fill_active && vif.home_fau_fill_valid && vif.fau_home_fill_ready) begin
+    if (fill_stray && vif.home_fau_fill_valid && vif.fau_home_fill_ready) begin
+      if (fill_beat) begin
+        take_stray(strays_between[fill_stray_index]);
+        strays_between.delete(fill_stray_index);
+      end else begin
+        take_stray(strays_ahead[fill_stray_index]);
+        strays_ahead.delete(fill_stray_index);
+      end
+    end else if (fill_active && vif.home_fau_fill_valid && vif.fau_home_fill_ready) begin
       home_line h = get(fill_job.line);
       if ((snp_pending || snp_out) && fill_job.line == snp_line)
         error($sformatf("fill of line %h sent during its snoop", snp_line));

@@ -39,7 +39,7 @@ reference model.
 | feature | top-level tests |
 |---------|-----------------|
 | Request channel with 128 credits and a 128-entry request buffer | `backpressure`, `egress_no_credit`, `rand_init` |
-| Opcode, alignment and region checks with error responses, eight-entry error log, lost count and interrupt | `errors`, `every_error_status`, `log_fill_tracker_tag` |
+| Opcode, alignment and region checks with error responses, eight-entry error log, lost count and interrupt | `errors`, `every_error_status`, `log_fill_tracker_tag`, `stray_fill_outstanding` |
 | SWAP, ADD, AND, OR, XOR, MIN, MAX, MINU and MAXU on 32 and 64 bits, returning and non-returning | `directed_amoadd`, `rand_all_ops` |
 | CAS.D and CAS.Q, including a CAS.Q that fails on its upper half only | `rand_all_ops`, `cas_q_upper_fail` |
 | Per-line arrival order through a 64-entry line table, other lines passing | `rand_amoadd_few_lines`, `rand_amoadd_many_lines`, `late_no_effect_answer` |
@@ -403,8 +403,7 @@ requirements.
 - The scoreboard's check that a waiter whose word was changed is not
   answered RECHECK or TIMEOUT uses only operations that return a value, so a
   merged non-returning add that changes a watched word is caught only
-  through the watchdog or a later read. No test sends a stray fill beat on a
-  tracker that has a ReadOwn outstanding.
+  through the watchdog or a later read.
 - The two gate-level tests of `make gates` in Verilator (`directed_amoadd`
   and `rand_amoadd_few_lines`) were not run on the netlist of this release.
   The build was stopped after 9 of its 128 files to keep memory free for
