@@ -65,7 +65,9 @@ scoreboard              exactly one response per request, status per the
                         when the request was accepted or, from an APPLY write
                         on, the table that the apply makes active, no RECHECK
                         or TIMEOUT for a waiter whose word a later operation
-                        saw changed while it was parked (a change answered
+                        saw changed while it was parked, or changed by a
+                        non-returning operation that alters the word from A
+                        whatever its other bytes hold (a change answered
                         less than 64 cycles before the earliest time-out may
                         race it), a PASSTHRU line leaving within 1,000 cycles
                         of its last answer, a per-request watchdog of 20,000

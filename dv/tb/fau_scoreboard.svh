@@ -15,7 +15,7 @@ class fau_scoreboard;
   longint                        last_leaving  [     line_t];
   longint                        release_due   [     line_t];
   tb_op                          waiters       [     line_t] [$];
-  tb_op                          readers       [     line_t] [$];
+  tb_op                          later_ops     [     line_t] [$];
   longint                        out_first     [     line_t] [$];
 
   function new(tb_config cfg);
@@ -149,6 +149,35 @@ class fau_scoreboard;
     return (value >> (8 * (waiter.offset - o.offset))) & size_mask(waiter.flit.hdr.size);
   endfunction
 
+  function bit overlaps(tb_op waiter, tb_op o);
+    return o.offset < waiter.offset + waiter.nbytes && waiter.offset < o.offset + o.nbytes;
+  endfunction
+
+  // The waiter's word holds A until a later write changes it, so a non-returning op that
+  // changes a word holding A proves a change whatever came between. Bytes of the op outside
+  // the word are tried at both ends of the signed and unsigned range, which covers every
+  // carry and compare outcome that they can decide.
+  function bit forces_change(tb_op waiter, tb_op o);
+    bit [127:0] value_a = waiter.flit.payload[127:0] & size_mask(waiter.flit.hdr.size);
+    bit [31:0] others[4] = '{32'h0000_0000, 32'hffff_ffff, 32'h8000_0000, 32'h7fff_ffff};
+    foreach (others[n]) begin
+      bit [127:0] old = '0;
+      bit [127:0] after;
+      bit [127:0] word = value_a;
+      for (int i = 0; i < o.nbytes; i++) begin
+        int k = o.offset + i - waiter.offset;
+        old[8*i+:8] = (k >= 0 && k < waiter.nbytes) ? value_a[8*k+:8] : others[n][8*(i%4)+:8];
+      end
+      after = amo_result(o.opcode(), o.flit.hdr.size, old, o.flit.payload);
+      for (int i = 0; i < o.nbytes; i++) begin
+        int k = o.offset + i - waiter.offset;
+        if (k >= 0 && k < waiter.nbytes) word[8*k+:8] = after[8*i+:8];
+      end
+      if (word == value_a) return 0;
+    end
+    return 1;
+  endfunction
+
   // An operation accepted after a waiter takes effect after it, so if it was answered before
   // the line left it found the waiter parked. A word it saw or left differing must have woken
   // the waiter.
@@ -157,6 +186,7 @@ class fau_scoreboard;
     bit [127:0] after;
     if (o.send_cycle <= waiter.send_cycle) return 0;
     if (o.rsp_cycle >= parked_until(waiter) || o.rsp_cycle >= race_from(waiter)) return 0;
+    if (o.flit.hdr.nr) return overlaps(waiter, o) && forces_change(waiter, o);
     if (o.offset > waiter.offset || o.offset + o.nbytes < waiter.offset + waiter.nbytes) return 0;
     if (waiter_bytes(waiter, o, o.rsp_data) != value_a) return 1;
     if (o.is_waitne()) return 0;
@@ -165,27 +195,32 @@ class fau_scoreboard;
   endfunction
 
   function void missed_wake(tb_op waiter, tb_op o);
+    string seen = o.flit.hdr.nr ? "which changes a word holding A," : $sformatf(
+        "which read %h,", o.rsp_data
+    );
     tb_report::error($sformatf(
-                     "%s: answered %0d, but %s was accepted after it and answered %h before the line left",
+                     "%s: answered %0d, but %s was accepted after it in %0d, %s and was answered in %0d before the line left",
                      waiter.describe(),
                      waiter.rsp_status,
                      o.describe(),
-                     o.rsp_data
+                     o.send_cycle,
+                     seen,
+                     o.rsp_cycle
                      ));
   endfunction
 
-  // waiters answered RECHECK or TIMEOUT against the answers that read their word
+  // waiters answered RECHECK or TIMEOUT against the later answers on their line
   function void check_parked(tb_op o);
-    bit reader = o.rsp_status == ST_OK && !o.flit.hdr.nr;
+    bit later = o.rsp_status == ST_OK;
     bit parked = o.is_waitne() && o.rsp_status inside {ST_RECHECK, ST_TIMEOUT};
     bit after_waiter = 0;
     bit flagged = 0;
     tb_op kept[$];
 
-    if (parked && readers.exists(o.line)) begin
-      foreach (readers[o.line][i]) begin
-        if (!flagged && saw_change(o, readers[o.line][i])) begin
-          missed_wake(o, readers[o.line][i]);
+    if (parked && later_ops.exists(o.line)) begin
+      foreach (later_ops[o.line][i]) begin
+        if (!flagged && saw_change(o, later_ops[o.line][i])) begin
+          missed_wake(o, later_ops[o.line][i]);
           flagged = 1;
         end
       end
@@ -196,7 +231,7 @@ class fau_scoreboard;
       if (waiter.responded) begin
         if (!(waiter.rsp_status inside {ST_RECHECK, ST_TIMEOUT}) || (waiter == o && flagged))
           continue;
-        if (reader && saw_change(waiter, o)) begin
+        if (later && saw_change(waiter, o)) begin
           missed_wake(waiter, o);
           continue;
         end
@@ -208,8 +243,8 @@ class fau_scoreboard;
       kept.push_back(waiter);
     end
     waiters[o.line] = kept;
-    if (kept.size() == 0) readers.delete(o.line);
-    else if (reader && after_waiter) readers[o.line].push_back(o);
+    if (kept.size() == 0) later_ops.delete(o.line);
+    else if (later && after_waiter) later_ops[o.line].push_back(o);
   endfunction
 
   function void check_waitne(tb_op o);
@@ -300,7 +335,7 @@ class fau_scoreboard;
     last_leaving.delete();
     release_due.delete();
     waiters.delete();
-    readers.delete();
+    later_ops.delete();
     out_first.delete();
   endfunction
 

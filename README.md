@@ -401,10 +401,14 @@ requirements.
   is driven by `loss_behind_write` in the sync unit test and was reached by
   `producer_consumer` seed 146 of `dv/tests/cases/top.list`.
 - The scoreboard's check that a waiter whose word was changed is not
-  answered RECHECK or TIMEOUT uses only operations that return a value, so a
-  merged non-returning add that changes a watched word is caught only
-  through the watchdog or a later read. No test sends a stray fill beat on a
-  tracker that has a ReadOwn outstanding.
+  answered RECHECK or TIMEOUT uses a non-returning operation only when the
+  operation changes a word that holds A whatever the bytes outside the word
+  hold. A MIN, MAX, MINU or MAXU on 8 bytes over a watched lower half, for
+  example, is not used, because its effect depends on the upper half. In the
+  runs of `top.list` no waiter answered RECHECK or TIMEOUT is still open to a
+  later non-returning operation on its word when that operation is answered,
+  so these runs pass without exercising that part of the check. No test sends
+  a stray fill beat on a tracker that has a ReadOwn outstanding.
 - The two gate-level tests of `make gates` in Verilator (`directed_amoadd`
   and `rand_amoadd_few_lines`) were not run on the netlist of this release.
   The build was stopped after 9 of its 128 files to keep memory free for
