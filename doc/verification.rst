@@ -147,6 +147,10 @@ waitne_write_undo           a parked waiter whose word a second write restores
                             1 to 10 cycles after the first changed it (XOR,
                             merged adds, SWAP, WAITNE.W and a time-out),
                             answered OK
+waitne_nr_adds              a parked waiter woken by two ADD.D.NR of 1 accepted
+                            back to back, answered OK with either sum, then a
+                            snoop or the time-out close to the adds, where the
+                            scoreboard judges a RECHECK or TIMEOUT
 accepted_before_apply       a request accepted 1 to 4 cycles before the APPLY
                             write that disables its region or changes its mode,
                             answered, kept or released as the old table says,

@@ -2566,6 +2566,95 @@ class fau_tests;
     env.drain();
   endtask
 
+  // A waiter is woken by two ADD.D.NR of 1 accepted back to back on its word, which the unit
+  // may merge. In the first four rounds the waiter parks 100 cycles before the adds, in the
+  // next eight the adds follow it by 1 to 4 cycles. In the last 48 rounds a snoop of the line
+  // or the waiter's time-out falls close to the adds, so RECHECK or TIMEOUT can be a correct
+  // answer, and the scoreboard decides from the answers of the adds whether it was.
+  task waitne_nr_adds();
+    int answers[string];
+    cfg.snoop_permille   = 0;
+    cfg.agent_modify_pct = 0;
+    start();
+    for (int round = 0; round < 60; round++) begin
+      bit [47:0] addr = {owned_line(7800 + round), 6'd40};
+      bit [63:0] word = home_word(addr[47:6], 40);
+      bit [63:0] once = word + 64'd1;
+      bit [63:0] twice = word + 64'd2;
+      bit snoop = round >= 12 && round % 2 == 0;
+      bit timed = round >= 12 && round % 2 == 1;
+      int sweep = (round - 12) / 2;
+      int timeout = timed ? 100 : 0;
+      int gap = round < 4 ? 100 : snoop ? 30 : timed ? 1 + sweep * sweep : round % 4;
+      string what = $sformatf("round %0d, adds %0d cycles after the waiter", round, gap + 1);
+      tb_op probe = env.make(1, OP_ADD, SZ_D, addr, 0);
+      tb_op waiter = env.make(2, OP_WAITNE, SZ_D, addr, 128'(word), 0, 0, 32'(timeout));
+      tb_op adds[2];
+      tb_op check;
+      longint at;
+
+      send_wait(probe);
+      expect_answer(probe, ST_OK, 128'(word), {what, ", probe"});
+      wait_held(addr[47:6]);
+
+      foreach (adds[i]) adds[i] = env.make(3, OP_ADD, SZ_D, addr, 1, 0, 1);
+      wait_cycle(tb_report::cycle);
+      at = tb_report::cycle + 2;
+      issue_at(waiter, at);
+      foreach (adds[i]) issue_at(adds[i], at + 1 + gap);
+      if (round < 4) begin
+        wait_cycle(at + gap);
+        if (waiter.responded)
+          tb_report::error($sformatf(
+                           "%s: WAITNE on an equal word answered %0d", what, waiter.rsp_status));
+      end
+
+      // the snoop is asked for 12 cycles before to 34 cycles after the first add
+      if (snoop) begin
+        wait_cycle(at + 1 + gap + 2 * sweep - 12);
+        env.home.force_queue.push_back(addr[47:6]);
+      end
+      foreach (adds[i]) wait_answer(adds[i]);
+      wait_answer(waiter);
+      expect_sent(waiter, at, {what, ", waiter"});
+      expect_sent(adds[0], at + 1 + gap, {what, ", first add"});
+      expect_sent(adds[1], at + 2 + gap, {what, ", second add"});
+      foreach (adds[i]) expect_answer(adds[i], ST_OK, 0, $sformatf("%s, add %0d", what, i));
+
+      if (timed && waiter.rsp_status == ST_TIMEOUT) begin
+        expect_timeout(waiter, timeout, what);
+      end else if (waiter.responded && !(snoop && waiter.rsp_status == ST_RECHECK)
+          && (waiter.rsp_status != ST_OK
+          || (waiter.rsp_data != 128'(once) && waiter.rsp_data != 128'(twice)))) begin
+        tb_report::error($sformatf(
+                         "%s: WAITNE answered %0d data %h, expected OK %h or %h",
+                         what,
+                         waiter.rsp_status,
+                         waiter.rsp_data,
+                         once,
+                         twice
+                         ));
+      end
+      if (waiter.responded) begin
+        string kind = snoop ? "snoop" : timed ? "time-out" : "plain";
+        kind = $sformatf("%s %0d", kind, waiter.rsp_status);
+        answers[kind] = answers.exists(kind) ? answers[kind] + 1 : 1;
+      end
+      check = env.make(1, OP_ADD, SZ_D, addr, 0);
+      send_wait(check);
+      expect_answer(check, ST_OK, 128'(twice), {what, ", read after the adds"});
+      wait_snoop_idle();
+    end
+
+    foreach (answers[kind])
+      tb_report::info($sformatf("%0d waiters of %s rounds", answers[kind], kind));
+    if (!answers.exists("snoop 0") || !answers.exists("snoop 1"))
+      tb_report::error("the snoop rounds did not give both OK and RECHECK");
+    if (!answers.exists("time-out 0") || !answers.exists("time-out 2"))
+      tb_report::error("the time-out rounds did not give both OK and TIMEOUT");
+    env.drain();
+  endtask
+
   function bit line_left(line_t line, int outs);
     return count_of(env.home.line_out_count, line) != outs;
   endfunction
@@ -2747,6 +2836,7 @@ class fau_tests;
       "waitne_write_undo":         waitne_write_undo();
       "accepted_before_apply":     accepted_before_apply();
       "log_fill_tracker_tag":      log_fill_tracker_tag();
+      "waitne_nr_adds":            waitne_nr_adds();
       default:                     tb_report::error($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -50,7 +50,7 @@ reference model.
 | OWNED and PASSTHRU regions (16), changed at run time with APPLY once no op of the region is in flight, requests accepted before the write checked against the old table | `passthru`, `region_change_in_flight`, `apply_during_release`, `accepted_before_apply` |
 | Merging of non-returning adds into per-line partials in OWNED regions, folded on write-back and snoop | `partial_eviction`, `evict_merged`, `clean_merge_evict`, `clean_merge_fold`, `clean_merge_snoop`, `merge_watched` |
 | 64 hardware barriers with reset, in every request size | `barrier`, `barrier_quad`, `barrier_reset_release` |
-| 256-entry wait table for WAITNE, woken by the write that changes its word, RECHECK on line loss, time-out and RETRY | `waitne_write`, `waitne_write_undo`, `waitne_word`, `waitne_timeout`, `waitne_snoop`, `waitne_evict`, `wait_table_full`, `wait_way_all_pinned`, `timeout_under_recheck`, `restore_write` and `loss_behind_write` (`dv/unit/sync`) |
+| 256-entry wait table for WAITNE, woken by the write that changes its word, RECHECK on line loss, time-out and RETRY | `waitne_write`, `waitne_write_undo`, `waitne_nr_adds`, `waitne_word`, `waitne_timeout`, `waitne_snoop`, `waitne_evict`, `wait_table_full`, `wait_way_all_pinned`, `timeout_under_recheck`, `restore_write` and `loss_behind_write` (`dv/unit/sync`) |
 | Synchronization programs beside random atomics | `ticket_lock`, `producer_consumer` |
 | Reset in mid-traffic, asserted at any point of a cycle and entered at a clock edge, and an access in the first cycle after reset | `reset_mid_traffic`, `reset_async`, `rand_init` |
 | APB4 register file, described for software in `sw/fau_regs.h` | `errors`, `region_change_in_flight`, `rand_init` |
