@@ -66,7 +66,9 @@ scoreboard              exactly one response per request, status per the
                         when the request was accepted or, from an APPLY write
                         on, the table that the apply makes active, no RECHECK
                         or TIMEOUT for a waiter whose word a later operation
-                        saw changed while it was parked (a change answered
+                        saw changed while it was parked, or changed by a
+                        non-returning operation that alters the word from A
+                        whatever its other bytes hold (a change answered
                         less than 64 cycles before the earliest time-out may
                         race it), a PASSTHRU line leaving within 1,000 cycles
                         of its last answer, a per-request watchdog of 20,000
@@ -146,6 +148,10 @@ waitne_write_undo           a parked waiter whose word a second write restores
                             1 to 10 cycles after the first changed it (XOR,
                             merged adds, SWAP, WAITNE.W and a time-out),
                             answered OK
+waitne_nr_adds              a parked waiter woken by two ADD.D.NR of 1 accepted
+                            back to back, answered OK with either sum, then a
+                            snoop or the time-out close to the adds, where the
+                            scoreboard judges a RECHECK or TIMEOUT
 accepted_before_apply       a request accepted 1 to 4 cycles before the APPLY
                             write that disables its region or changes its mode,
                             answered, kept or released as the old table says,

@@ -50,7 +50,7 @@ reference model.
 | OWNED and PASSTHRU regions (16), changed at run time with APPLY once no op of the region is in flight, requests accepted before the write checked against the old table | `passthru`, `region_change_in_flight`, `apply_during_release`, `accepted_before_apply` |
 | Merging of non-returning adds into per-line partials in OWNED regions, folded on write-back and snoop | `partial_eviction`, `evict_merged`, `clean_merge_evict`, `clean_merge_fold`, `clean_merge_snoop`, `merge_watched` |
 | 64 hardware barriers with reset, in every request size | `barrier`, `barrier_quad`, `barrier_reset_release` |
-| 256-entry wait table for WAITNE, woken by the write that changes its word, RECHECK on line loss, time-out and RETRY | `waitne_write`, `waitne_write_undo`, `waitne_word`, `waitne_timeout`, `waitne_snoop`, `waitne_evict`, `wait_table_full`, `wait_way_all_pinned`, `timeout_under_recheck`, `restore_write` and `loss_behind_write` (`dv/unit/sync`) |
+| 256-entry wait table for WAITNE, woken by the write that changes its word, RECHECK on line loss, time-out and RETRY | `waitne_write`, `waitne_write_undo`, `waitne_nr_adds`, `waitne_word`, `waitne_timeout`, `waitne_snoop`, `waitne_evict`, `wait_table_full`, `wait_way_all_pinned`, `timeout_under_recheck`, `restore_write` and `loss_behind_write` (`dv/unit/sync`) |
 | Synchronization programs beside random atomics | `ticket_lock`, `producer_consumer` |
 | Reset in mid-traffic, asserted at any point of a cycle and entered at a clock edge, and an access in the first cycle after reset | `reset_mid_traffic`, `reset_async`, `rand_init` |
 | APB4 register file, described for software in `sw/fau_regs.h` | `errors`, `region_change_in_flight`, `rand_init` |
@@ -401,9 +401,13 @@ requirements.
   is driven by `loss_behind_write` in the sync unit test and was reached by
   `producer_consumer` seed 146 of `dv/tests/cases/top.list`.
 - The scoreboard's check that a waiter whose word was changed is not
-  answered RECHECK or TIMEOUT uses only operations that return a value, so a
-  merged non-returning add that changes a watched word is caught only
-  through the watchdog or a later read.
+  answered RECHECK or TIMEOUT uses a non-returning operation only when the
+  operation changes a word that holds A whatever the bytes outside the word
+  hold. A MIN, MAX, MINU or MAXU on 8 bytes over a watched lower half, for
+  example, is not used, because its effect depends on the upper half. In the
+  runs of `top.list` no waiter answered RECHECK or TIMEOUT is still open to a
+  later non-returning operation on its word when that operation is answered,
+  so these runs pass without exercising that part of the check.
 - The two gate-level tests of `make gates` in Verilator (`directed_amoadd`
   and `rand_amoadd_few_lines`) were not run on the netlist of this release.
   The build was stopped after 9 of its 128 files to keep memory free for
