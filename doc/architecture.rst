@@ -412,21 +412,19 @@ changed 32-bit lanes in ``changed``. Losses arrive on ``store_sync_loss``.
 
 The store reports a loss only for a line whose watched bit is set when its
 read-out is summed, and it holds the read-out's completion until
-``sync_store_loss_ready`` takes the loss. The synchronization unit then marks
-the parks and writes of that location in the event queue, the event written in
-the same cycle included, because they were sent before the loss. The loss is
-applied to the wait table once the marked writes have left the queue, since
-such a write may have changed a waiter's word before the line left, and that
-waiter is then answered OK. When the loss applies, the waiters of the location
-are answered RECHECK and the marked parks still queued are entered already
-answered RECHECK. Until then only the marked writes can wake those waiters,
-and a waiter that parks on the location from a later park is not answered by
-the loss.
-
-Losses never enter the event queue. The ready is low in reset and while a
-taken loss waits for its marked writes. A marked write can wait for a wake
-buffer, and an event ahead of it for a response lane, so the snoop answer or
-write-back of a watched line can wait for response credits.
+``sync_store_loss_ready`` takes the loss. The ready is low only in reset, so
+no snoop answer or write-back waits for the wait table or for response
+credits. Losses never enter the event queue. In the cycle after a loss is
+taken, the parks and writes of its location in the event queue are those sent
+before it. When none of them is a write, the waiters of the location are
+answered RECHECK in that cycle. Otherwise the youngest of those writes is
+marked, because any of them may change a waiter's word before the line left,
+and such a waiter is answered OK. When the marked write leaves the queue, it
+wakes the waiters whose word it changed and the other waiters of the location
+are answered RECHECK. A queued park of the location that was sent before the
+loss is entered already answered RECHECK when no such write is behind it.
+Parks of a new line in the location were sent after the loss and therefore
+reach the wait table only after its marked write has left the queue.
 
 A WAITNE answered RETRY runs the same unwatch check as a freed waiter.
 An arrival with a disagreeing count is logged on ``sync_regs_log`` as

@@ -236,12 +236,12 @@ tests are those of ``dv/tests/cases/top.list``, and
        loss event into the 16-entry event queue, which overflowed and
        overwrote a queued event, so a waiter was never answered.
      - Only a line whose watched bit is set sends a loss. Losses bypass the
-       event queue and are applied to the wait table once the writes of
-       their line queued before them have left the queue, and parks of that
-       line queued before them are answered RECHECK. The store holds a
-       read-out's completion until its loss is taken.
-     - dv/unit/sync (blocked responses with a stream of losses),
-       dv/unit/store, waitne_evict, waitne_snoop
+       event queue and the loss port is ready whenever the unit is out of
+       reset. A loss answers its waiters RECHECK at once, or once the
+       youngest write of its line queued before it has left the queue. The
+       store holds a read-out's completion until its loss is taken.
+     - dv/unit/sync (blocked responses with a stream of losses, and
+       ``loss_behind_write``), dv/unit/store, waitne_evict, waitne_snoop
    * - REV-3
      - major
      - A WAITNE answered RETRY because the wait table is full leaves its line

@@ -288,7 +288,8 @@ Rules for the unit:
    answered hit with the current data, partial sums included, and the unit
    keeps no copy or partial of the line. Operations queued on the line stay
    queued and the line is requested again.
-4. The snoop path never depends on request credits or on the request channel.
+4. The snoop path never depends on request or response credits, or on the
+   request channel.
 
 Registers
 ---------

@@ -58,7 +58,6 @@ module fau_sync
     logic                answer;
     answer_e             code;
     logic [BUFFER_W-1:0] buffer;
-    logic                fresh;
   } entry_t;
 
   typedef struct packed {
@@ -70,13 +69,13 @@ module fau_sync
 
   localparam int unsigned PAYLOAD_PAD_W = PAYLOAD_RAM_W - $bits(payload_t);
 
-  entry_t                            table_q              [ NUM_WAITERS];
-  entry_t                            table_d              [ NUM_WAITERS];
+  entry_t                            table_q             [ NUM_WAITERS];
+  entry_t                            table_d             [ NUM_WAITERS];
   logic          [  NUM_WAITERS-1:0] entry_valid;
   logic          [  NUM_WAITERS-1:0] entry_answer;
   logic          [  NUM_WAITERS-1:0] entry_wake;
   logic          [  NUM_WAITERS-1:0] wake_hit;
-  logic          [  NUM_WAITERS-1:0] loss_old;
+  logic          [  NUM_WAITERS-1:0] head_match;
   logic          [  NUM_WAITERS-1:0] loss_match;
   logic          [  NUM_WAITERS-1:0] abort_hit;
   logic          [  NUM_WAITERS-1:0] release_hit;
@@ -86,17 +85,15 @@ module fau_sync
   logic                              active_q;
   logic                              loss_valid_q;
   fau_loc_t                          loss_loc_q;
-  logic                              loss_take;
-  logic                              loss_wait;
-  logic                              loss_apply;
-  logic                              evq_head_before_loss;
+  logic                              loss_now;
   logic                              bar_reset_valid_q;
   logic          [        BAR_W-1:0] bar_reset_id_q;
   logic          [       USED_W-1:0] used_count_q;
 
   // event queue
   logic                              evq_head_valid;
-  logic                              evq_head_lost;
+  logic                              evq_head_recheck;
+  logic                              evq_head_resolve;
   fau_sync_evt_t                     evq_head;
   logic                              evq_pop;
   logic                              evq_park_hit;
@@ -136,7 +133,7 @@ module fau_sync
   logic                              bar_t_abort;
 
   // wake buffers, each the row of a write that woke waiters still to be answered
-  logic          [        ROW_W-1:0] buffer_row_q         [WAKE_BUFFERS];
+  logic          [        ROW_W-1:0] buffer_row_q        [WAKE_BUFFERS];
   logic          [ WAKE_BUFFERS-1:0] buffer_busy;
   logic                              buffer_free_valid;
   logic          [     BUFFER_W-1:0] buffer_free_idx;
@@ -145,6 +142,7 @@ module fau_sync
   logic                              lane_free;
   logic                              ev_park;
   logic                              ev_park_lost;
+  logic                              resolve_go;
   logic                              ev_write;
   logic                              ev_retry;
   logic                              ev_hold;
@@ -224,40 +222,37 @@ module fau_sync
     end else begin
       active_q          <= 1'b1;
       bar_reset_valid_q <= regs_sync_bar_reset_valid;
-      if (sync_store_loss_ready) loss_valid_q <= store_sync_loss_valid;
+      loss_valid_q      <= store_sync_loss_valid && sync_store_loss_ready;
       if (store_sync_loss_valid && sync_store_loss_ready) loss_loc_q <= store_sync_loss;
       if (regs_sync_bar_reset_valid) bar_reset_id_q <= regs_sync_bar_reset_id;
     end
   end
 
-  // A loss bypasses the event queue but waits for the writes of its location queued before it
-  // was taken, because such a write may have changed a waiter's word before the line left, and
-  // the waiter is then answered OK, not RECHECK. Until it applies, a waiter of a new line in the
-  // same location is fresh: only later writes wake it and the loss does not answer it.
-  assign loss_take = store_sync_loss_valid && sync_store_loss_ready;
-  assign loss_apply = loss_valid_q && !loss_wait;
-  assign sync_store_loss_ready = active_q && !(loss_valid_q && loss_wait);
+  // A loss bypasses the event queue and is always taken out of reset, so that a snoop answer or
+  // a write-back never waits for response credits. A write of its location queued before it may
+  // still change a waiter's word, which is then answered OK, so the loss answers its waiters
+  // RECHECK only once the youngest such write has left the queue.
+  assign sync_store_loss_ready = active_q;
 
   fau_sync_evq #(
       .DEPTH      (EVQ_DEPTH),
       .THROTTLE_AT(EVQ_THROTTLE)
   ) u_evq (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .alu_evt_valid   (alu_sync_evt_valid),
-      .alu_evt         (alu_sync_evt),
-      .loss_take       (loss_take),
-      .loss_take_loc   (store_sync_loss),
-      .loss_apply      (loss_apply),
-      .loss_wait       (loss_wait),
-      .head_valid      (evq_head_valid),
-      .head_lost       (evq_head_lost),
-      .head_before_loss(evq_head_before_loss),
-      .head_evt        (evq_head),
-      .pop             (evq_pop),
-      .park_query_loc  (unwatch_loc_q),
-      .park_query_hit  (evq_park_hit),
-      .throttle        (sync_sched_throttle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .alu_evt_valid (alu_sync_evt_valid),
+      .alu_evt       (alu_sync_evt),
+      .loss_valid_q  (loss_valid_q),
+      .loss_loc_q    (loss_loc_q),
+      .loss_now      (loss_now),
+      .head_valid    (evq_head_valid),
+      .head_recheck  (evq_head_recheck),
+      .head_resolve  (evq_head_resolve),
+      .head_evt      (evq_head),
+      .pop           (evq_pop),
+      .park_query_loc(unwatch_loc_q),
+      .park_query_hit(evq_park_hit),
+      .throttle      (sync_sched_throttle)
   );
 
   // barrier arrivals, registered, decided, then applied to the table
@@ -350,13 +345,12 @@ module fau_sync
       entry_valid[i] = table_q[i].valid;
       entry_answer[i] = table_q[i].answer;
       entry_wake[i] = table_q[i].valid && table_q[i].answer && (table_q[i].code == ANS_WAKE);
-      loss_old[i] = loss_valid_q && !table_q[i].fresh && (table_q[i].key == loss_loc_q);
-      wake_hit[i]       = table_q[i].valid && !table_q[i].barrier && !table_q[i].answer &&
-                          (table_q[i].key == evq_head.loc) &&
-                          word_changed(table_q[i].pos, evq_head.offset[5:4], evq_head.changed) &&
-          (!loss_old[i] || evq_head_before_loss);
-      loss_match[i]     = loss_apply && loss_old[i] && table_q[i].valid && !table_q[i].barrier &&
-                          !table_q[i].answer;
+      head_match[i]     = table_q[i].valid && !table_q[i].barrier && !table_q[i].answer &&
+                          (table_q[i].key == evq_head.loc);
+      wake_hit[i] = head_match[i] &&
+          word_changed(table_q[i].pos, evq_head.offset[5:4], evq_head.changed);
+      loss_match[i]     = loss_now && table_q[i].valid && !table_q[i].barrier &&
+                          !table_q[i].answer && (table_q[i].key == loss_loc_q);
       release_hit[i]    = bar_t_valid_q && bar_t_last_q && table_q[i].valid &&
                           table_q[i].barrier && !table_q[i].answer &&
                           (table_q[i].key == KEY_W'(bar_t_id_q));
@@ -421,7 +415,7 @@ module fau_sync
 
     ev_park = evq_head_valid && (evq_head.kind == EV_PARK);
     ev_write = evq_head_valid && (evq_head.kind == EV_WRITE);
-    ev_park_lost = evq_head_lost || (loss_apply && evq_head_before_loss);
+    ev_park_lost = evq_head_recheck;
     ev_retry = ev_park && !free_valid_q;
 
     // a park also waits while an arrival is being decided, which counts on no other allocation
@@ -437,6 +431,7 @@ module fau_sync
     // parks allocate without the wake terms, which keeps them off the ram address
     ev_go = park_go || retry_go || (evq_head_valid && !ev_park && !ev_hold);
     evq_pop = ev_go;
+    resolve_go = ev_write && evq_head_resolve && !ev_hold;
 
     alloc_go = park_go || bar_ram;
     free_go = answer_go;
@@ -461,8 +456,6 @@ module fau_sync
         table_d[i].pos.wordpair = evq_head.offset[5:4];
         table_d[i].pos.lane = evq_head.offset[3:2];
         table_d[i].pos.word_size = (evq_head.size == SZ_W);
-        table_d[i].fresh         = !bar_ram && loss_valid_q && (evq_head.loc == loss_loc_q) &&
-                                   !evq_head_before_loss;
         if (bar_ram ? bar_t_abort : ev_park_lost) begin
           table_d[i].answer = 1'b1;
           table_d[i].code   = bar_ram ? ANS_ABORTED : ANS_RECHECK;
@@ -476,9 +469,8 @@ module fau_sync
         table_d[i].buffer = buffer_free_idx;
       end
 
-      // loss of the line, after which no waiter is fresh
-      if (loss_apply) table_d[i].fresh = 1'b0;
-      if (loss_match[i] && !table_d[i].answer) begin
+      // loss of the line, at once or behind its youngest queued write
+      if ((loss_match[i] || (resolve_go && head_match[i])) && !table_d[i].answer) begin
         table_d[i].answer = 1'b1;
         table_d[i].code   = ANS_RECHECK;
       end

@@ -1063,6 +1063,20 @@ module tb_fau_sync;
       force_loss_loc = -1;
       run(10);
 
+      // with the answers still blocked, a loss of another line is taken at once, because a
+      // snoop answer must not wait for response credits
+      check(dut.ev_hold, $sformatf("gap %0d: the event queue is still held", gap));
+      force_loss_loc = loc ^ 1;
+      waited = 0;
+      while (force_loss_loc >= 0 && waited < 3) begin
+        step();
+        waited++;
+      end
+      check(force_loss_loc < 0, $sformatf(
+            "gap %0d: loss of loc %0d taken while the answers are blocked", gap, loc ^ 1));
+      force_loss_loc = -1;
+      run(2);
+
       rsp_ready_pct = 100;
       waited = 0;
       while (waited < 300 && left_parked(
