@@ -54,8 +54,8 @@ module fau_home_snoop
 
   // job state per line table entry
   logic             [     HOME_LTE-1:0]                  job_valid_q;
-  home_snp_kind_e                                        job_kind_q     [HOME_LTE];
-  logic             [  HOME_LINE_W-1:0]                  job_line_q     [HOME_LTE];
+  home_snp_kind_e                                        job_kind_q     [   HOME_LTE];
+  logic             [  HOME_LINE_W-1:0]                  job_line_q     [   HOME_LTE];
   logic             [     HOME_LTE-1:0][HOME_AGENTS-1:0] pending_q;
   logic             [     HOME_LTE-1:0][HOME_AGENTS-1:0] outstanding_q;
   logic             [     HOME_LTE-1:0][HOME_AGENTS-1:0] pending_d;
