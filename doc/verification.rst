@@ -135,6 +135,16 @@ perf_random_lines           random misses over 8,192 lines at 60 and 96 cycles
 perf_snoop_latency          snoop to a line with 64 queued ops, alone and under
                             background traffic, from the snoop's acceptance to
                             its last answer beat
+perf_snoop_waiters          snoop to a line with one or two parked WAITNE.W
+                            waiters on each of its words, beside one on each
+                            word of the other seven lines of its set, offered
+                            0 to 31 cycles after the first of 24 writes to the
+                            set (SWAP, XOR and ADD, returning and
+                            non-returning), in every other round with no
+                            response credit for 100 cycles, measured as in
+                            ``perf_snoop_latency``, and every write, waiter
+                            and snoop answer against the words that the
+                            writes left
 late_no_effect_answer       a woken waiter that read the word before a later add
                             and is answered after it, and the reference model
                             on made-up legal and illegal histories
@@ -702,7 +712,7 @@ proofs together with the top-level scoreboard, which checks it in every test.
    count toward the 4 cycles. The scheduler answers only a snoop it took, and
    the store sends two beats, in order, only after a hit. The latency of the
    scheduler and the store, and so the 24-cycle limit of the whole block, is
-   not covered (see ``perf_snoop_latency``).
+   not covered (see ``perf_snoop_latency`` and ``perf_snoop_waiters``).
 ``fau_sched_order``
    Ingress dispatches only entries the scheduler does not hold, the home
    sends no snoop for a line between its grant and its CompAck and grants no

@@ -41,6 +41,7 @@ class home_model;
   line_t                    snp_line;
   bit               [  7:0] snp_id;
   longint                   snp_start;
+  longint                   snp_accept;
   bit                       snp_hit_beat0;
   bit               [255:0] snp_beat0;
   longint                   snp_first;
@@ -466,6 +467,7 @@ class home_model;
     if (snp_pending && vif.home_fau_snp_valid && vif.fau_home_snp_ready) begin
       snp_pending = 0;
       snp_out = 1;
+      snp_accept = tb_report::cycle;
     end
 
     if (vif.fau_home_snprsp_valid && vif.home_fau_snprsp_ready) begin

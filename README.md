@@ -46,11 +46,11 @@ reference model.
 | One operation per cycle on a hot word through the forwarding loop | `perf_hot_counter` |
 | 32 KiB owned-line store (64 sets of 8 ways) in SRAM macros, pseudo-LRU, victim write-back, two-line fill landing buffer | `rand_set_conflict`, `evict_last_op`, `perf_random_lines` |
 | Ownership agent with 48 trackers, two-beat fills, a separate CompAck channel and write-back channel | `perf_random_lines`, `compack_blocked_readown`, `reserved_entry_fill` |
-| Snoops on their own path, never waiting for request credits or trackers, answered within the snoop budget | `snoop_random`, `snoop_during_rerequest`, `snoop_in_release`, `snoop_evicting_blocked`, `snoop_evicting_no_tracker`, `snoop_crossing_writeback`, `hot_row_bank`, `perf_snoop_latency` |
+| Snoops on their own path, never waiting for request credits or trackers, answered within the snoop budget | `snoop_random`, `snoop_during_rerequest`, `snoop_in_release`, `snoop_evicting_blocked`, `snoop_evicting_no_tracker`, `snoop_crossing_writeback`, `hot_row_bank`, `perf_snoop_latency`, `perf_snoop_waiters` |
 | OWNED and PASSTHRU regions (16), changed at run time with APPLY once no op of the region is in flight, requests accepted before the write checked against the old table | `passthru`, `region_change_in_flight`, `apply_during_release`, `accepted_before_apply` |
 | Merging of non-returning adds into per-line partials in OWNED regions, folded on write-back and snoop | `partial_eviction`, `evict_merged`, `clean_merge_evict`, `clean_merge_fold`, `clean_merge_snoop`, `merge_watched` |
 | 64 hardware barriers with reset, in every request size | `barrier`, `barrier_quad`, `barrier_reset_release` |
-| 256-entry wait table for WAITNE, woken by the write that changes its word, RECHECK on line loss, time-out and RETRY | `waitne_write`, `waitne_write_undo`, `waitne_word`, `waitne_timeout`, `waitne_snoop`, `waitne_evict`, `wait_table_full`, `wait_way_all_pinned`, `timeout_under_recheck`, `restore_write` and `loss_behind_write` (`dv/unit/sync`) |
+| 256-entry wait table for WAITNE, woken by the write that changes its word, RECHECK on line loss, time-out and RETRY | `waitne_write`, `waitne_write_undo`, `waitne_word`, `waitne_timeout`, `waitne_snoop`, `waitne_evict`, `wait_table_full`, `wait_way_all_pinned`, `timeout_under_recheck`, `perf_snoop_waiters`, `restore_write` and `loss_behind_write` (`dv/unit/sync`) |
 | Synchronization programs beside random atomics | `ticket_lock`, `producer_consumer` |
 | Reset in mid-traffic, asserted at any point of a cycle and entered at a clock edge, and an access in the first cycle after reset | `reset_mid_traffic`, `reset_async`, `rand_init` |
 | APB4 register file, described for software in `sw/fau_regs.h` | `errors`, `region_change_in_flight`, `rand_init` |
@@ -168,6 +168,7 @@ the requirements.
 | random lines, 96-cycle fill, ops per cycle | at least 0.45 | 0.484 | `make test` (perf_random_lines) |
 | snoop to a line with 64 ops queued, cycles to the last answer beat | at most 24 | 15, and 14 with background traffic | `make test` (perf_snoop_latency) |
 | snoop next to a hot row in one of its banks, worst of 12 snoops, cycles to the last answer beat | at most 24 | 17 and 16 (seeds 291 and 296) | `make test` (hot_row_bank) |
+| snoop to a line with parked waiters while writes of its set are in flight, worst of 64 snoops, cycles from acceptance to the last answer beat | at most 24 | 17 on both seeds (461 and 462), with and without response credits | `make test` (perf_snoop_waiters) |
 | store snoop read, `sched_store_snoop` to the first answer beat offered, slowest of the store unit test's listed seeds | at most 12, the store's share of the 24 | 11 shipped, 10 reduced | `make test`, `make reduced` (store unit test) |
 | top-level and unit tests, shipped build | all pass | 108 passed, 0 failed (`top.list` 91, scheduler 1, store 11, sync 5) | `make coverage`, which runs the lists of `make test` |
 | unit tests and short top-level lists of both blocks, reduced build | all pass | 63 passed, 0 failed, before the removal of the recheck path and the loss order (see below) | `make reduced` |
@@ -187,7 +188,9 @@ run of `.ci/run` in a clean clone of this release, with an empty `HOME`.
 That run was still in `make mutants` when the release was made, after every
 equivalence proof of both tables had passed, so the planted faults, the
 proofs and the reduced build have no figures of this release. The sync unit
-test `loss_behind_write` was added after that run. An earlier run of
+test `loss_behind_write` was added after that run, and so was the top-level
+test `perf_snoop_waiters`, whose figure is from its two lines of `top.list`
+run on their own on the build of `make test`. An earlier run of
 `.ci/run` on this release's RTL before its last two changes failed
 `producer_consumer` seed 146, where a waiter was answered RECHECK although a
 write accepted after it had changed its word before the line left, and
@@ -396,14 +399,21 @@ requirements.
   waits for writes of its location that were queued ahead of it in the event
   queue (at most 16 events, each taking a cycle unless it waits for a wake
   buffer, which waits for a response lane). The store's share of the snoop
-  budget leaves seven cycles for such waits. No test measures the snoop
-  latency of a snoop whose loss waits behind queued writes. The order itself
+  budget leaves seven cycles for such waits. `perf_snoop_waiters` snoops a
+  line with parked waiters while writes of the line are in flight, with and
+  without response credits, and every snoop was answered within 17 cycles
+  of its acceptance. Up to 14 of the 16 writes of the line took effect
+  before it left, but whether a loss waited behind a queued write, and for
+  how long, cannot be seen at the ports, so the seven cycles are not
+  measured. The order itself
   is driven by `loss_behind_write` in the sync unit test and was reached by
   `producer_consumer` seed 146 of `dv/tests/cases/top.list`.
 - The scoreboard's check that a waiter whose word was changed is not
   answered RECHECK or TIMEOUT uses only operations that return a value, so a
   merged non-returning add that changes a watched word is caught only
-  through the watchdog or a later read. No test sends a stray fill beat on a
+  through the watchdog or a later read. `perf_snoop_waiters` checks the
+  answers of its own waiters against the words that its writes left,
+  non-returning writes included. No test sends a stray fill beat on a
   tracker that has a ReadOwn outstanding.
 - The two gate-level tests of `make gates` in Verilator (`directed_amoadd`
   and `rand_amoadd_few_lines`) were not run on the netlist of this release.
