@@ -394,20 +394,13 @@ requirements.
     killed when the machine ran out of memory. Its best figures are those
     after global routing, with no setup or hold violation (worst setup slack
     +431.0 ps, worst hold slack +20.0 ps).
-- A snoop read of a watched line waits for `sync_store_loss_ready`. The
-  synchronization unit holds it low in reset and while the loss before it
-  waits for writes of its location that were queued ahead of it in the event
-  queue (at most 16 events, each taking a cycle unless it waits for a wake
-  buffer, which waits for a response lane). The store's share of the snoop
-  budget leaves seven cycles for such waits. `perf_snoop_waiters` snoops a
-  line with parked waiters while writes of the line are in flight, with and
-  without response credits, and every snoop was answered within 17 cycles
-  of its acceptance. Up to 14 of the 16 writes of the line took effect
-  before it left, but whether a loss waited behind a queued write, and for
-  how long, cannot be seen at the ports, so the seven cycles are not
-  measured. The order itself
-  is driven by `loss_behind_write` in the sync unit test and was reached by
-  `producer_consumer` seed 146 of `dv/tests/cases/top.list`.
+- `perf_snoop_waiters` finds no serialization of a line's responses in a
+  local variant with eight waiters per word (seed 463, a snoop 23 cycles
+  after the first write of its set), run on the RTL before the loss port
+  was made independent of the wait table. Whether the line model or the
+  design is wrong was not determined, and the variant was not run on the
+  current RTL. The line model also exceeds its 8,192 candidate orders with
+  four or more waiters per word, so the listed test keeps at most two.
 - The scoreboard's check that a waiter whose word was changed is not
   answered RECHECK or TIMEOUT uses a non-returning operation only when the
   operation changes a word that holds A whatever the bytes outside the word
