@@ -33,42 +33,58 @@ module fau_home_snoop_chk
     input home_err_t snoop_regs_err,
     input logic      snoop_regs_snoop_event,
 
-    input logic [     HOME_LTE-1:0]                  job_valid_q,
-    input logic [  HOME_LINE_W-1:0]                  job_line_q   [HOME_LTE],
-    input logic [     HOME_LTE-1:0][HOME_AGENTS-1:0] pending_q,
-    input logic [     HOME_LTE-1:0][HOME_AGENTS-1:0] outstanding_q,
-    input logic                                      open_q,
-    input logic                                      open_good_q,
-    input logic [ HOME_AGENT_W-1:0]                  open_agent_q,
-    input logic [HOME_SNP_ID_W-1:0]                  open_id_q,
-    input logic                                      spare_valid_q,
-    input logic                                      open_err,
-    input logic                                      rsp_err
+    input logic      [     HOME_LTE-1:0]                  job_valid_q,
+    input logic      [  HOME_LINE_W-1:0]                  job_line_q   [HOME_LTE],
+    input logic      [     HOME_LTE-1:0][HOME_AGENTS-1:0] pending_q,
+    input logic      [     HOME_LTE-1:0][HOME_AGENTS-1:0] outstanding_q,
+    input logic                                           open_q,
+    input logic                                           open_good_q,
+    input logic      [ HOME_AGENT_W-1:0]                  open_agent_q,
+    input logic      [HOME_SNP_ID_W-1:0]                  open_id_q,
+    input logic      [ HOME_AGENT_W-1:0]                  pick_agent_q,
+    input logic                                           choice_take,
+    input home_snp_t                                      choice,
+    input logic                                           next_valid_q,
+    input home_snp_t                                      next_q,
+    input logic                                           spare_valid_q,
+    input logic                                           open_err,
+    input logic                                           rsp_err
     // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned RUN_W = 8;
 
-  logic                       job_take;
-  logic                       snp_take;
-  logic                       beat_take;
-  logic      [HOME_LTE_W-1:0] snp_lte;
-  logic      [HOME_LTE_W-1:0] open_lte;
+  logic                                         job_take;
+  logic                                         snp_take;
+  logic                                         beat_take;
+  logic      [ HOME_LTE_W-1:0]                  snp_lte;
+  logic      [ HOME_LTE_W-1:0]                  open_lte;
 
   // jobs accepted and not yet reported done
-  logic      [  HOME_LTE-1:0] job_open_q;
-  logic      [  HOME_LTE-1:0] job_hit_q;
-  logic      [  HOME_LTE-1:0] beat1_due_q;
-  logic                       job_line_taken;
-  logic                       pending_overlap;
-  logic                       idle_with_targets;
+  logic      [   HOME_LTE-1:0]                  job_open_q;
+  logic      [   HOME_LTE-1:0]                  job_hit_q;
+  logic      [   HOME_LTE-1:0]                  beat1_due_q;
+  logic                                         job_line_taken;
+  logic                                         pending_overlap;
+  logic                                         idle_with_targets;
 
   // cycles in a row that the snoop on the channel has been shown without a take
-  logic                       prev_valid_q;
-  logic                       prev_take_q;
-  home_snp_t                  prev_snp_q;
-  logic      [     RUN_W-1:0] shown_run_q;
-  logic      [     RUN_W-1:0] shown_run;
+  logic                                         prev_valid_q;
+  logic                                         prev_take_q;
+  home_snp_t                                    prev_snp_q;
+  logic      [      RUN_W-1:0]                  shown_run_q;
+  logic      [      RUN_W-1:0]                  shown_run;
+  logic                                         snp_behind;
+
+  // snoops taken for each job
+  logic      [   HOME_LTE-1:0][HOME_AGENTS-1:0] taken_q;
+
+  // choices of an agent that passed one of its pending targets over
+  logic      [HOME_AGENTS-1:0]                  agent_live;
+  logic      [ HOME_LTE_W-1:0]                  choice_lte;
+  logic      [ HOME_LTE_W-1:0]                  passed_q          [HOME_LTE][HOME_AGENTS];
+  logic      [   HOME_LTE-1:0]                  passed_over;
+  logic                                         passed_limit;
 
   assign job_take  = table_snoop_job_valid && snoop_table_job_ready;
   assign snp_take  = home_agent_snp_valid && agent_home_snp_ready[home_agent_snp.agent];
@@ -118,6 +134,53 @@ module fau_home_snoop_chk
 
   always_ff @(posedge clk) begin
     prev_snp_q <= home_agent_snp;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+    end else begin
+      if (job_take) taken_q[table_snoop_job.lte] <= '0;
+      if (snp_take) taken_q[snp_lte][home_agent_snp.agent] <= 1'b1;
+    end
+  end
+
+  // the snoop behind the shown one, if its agent is still up
+  assign snp_behind = next_valid_q && agent_live[next_q.agent] &&
+      ((next_q.agent != home_agent_snp.agent) || (next_q.id != home_agent_snp.id));
+
+  // pass counts
+  assign agent_live = ingress_agent_ready & ~ingress_sweep_mask;
+  assign choice_lte = choice.id[HOME_LTE_W-1:0];
+
+  always_comb begin
+    passed_over  = '0;
+    passed_limit = 1'b0;
+    if (choice_take && agent_live[pick_agent_q]) begin
+      for (int j = 0; j < HOME_LTE; j++) begin
+        if (pending_q[j][pick_agent_q] && (HOME_LTE_W'(j) != choice_lte)) begin
+          passed_over[j] = 1'b1;
+          if (32'(passed_q[j][pick_agent_q]) >= HOME_LTE - 1) passed_limit = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Only the picked agent's column is updated, and a row is cleared when its entry takes a job,
+  // because every target becomes pending with a job.
+  always_ff @(posedge clk) begin
+    if (choice_take) begin
+      for (int j = 0; j < HOME_LTE; j++) begin
+        if (passed_over[j] && (passed_q[j][pick_agent_q] != '1)) begin
+          passed_q[j][pick_agent_q] <= passed_q[j][pick_agent_q] + 1'b1;
+        end else if (HOME_LTE_W'(j) == choice_lte) begin
+          passed_q[j][pick_agent_q] <= '0;
+        end
+      end
+    end
+    if (job_take) begin
+      for (int a = 0; a < HOME_AGENTS; a++) passed_q[table_snoop_job.lte][a] <= '0;
+    end
   end
 
   always_comb begin
@@ -199,6 +262,22 @@ module fau_home_snoop_chk
       home_agent_snp
   ));
 
+  // a snoop with nothing behind it is never withdrawn while its agent is up
+  a_snp_held_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    home_agent_snp_valid && !snp_take && !snp_behind &&
+        agent_home_ready[home_agent_snp.agent] && !ingress_sweep_mask[home_agent_snp.agent] |=>
+        home_agent_snp_valid && $stable(
+      home_agent_snp
+  ));
+
+  a_snp_not_resent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    home_agent_snp_valid |-> !taken_q[snp_lte][home_agent_snp.agent]);
+
+  a_target_passed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !passed_limit);
+
   a_snp_line_of_job :
   assert property (@(posedge clk) disable iff (!rst_n)
     home_agent_snp_valid |-> home_agent_snp.line == job_line_q[snp_lte]);
@@ -273,6 +352,11 @@ bind fau_home_snoop fau_home_snoop_chk #(
     .open_good_q            (open_good_q),
     .open_agent_q           (open_agent_q),
     .open_id_q              (open_id_q),
+    .pick_agent_q           (pick_agent_q),
+    .choice_take            (choice_take),
+    .choice                 (choice),
+    .next_valid_q           (next_valid_q),
+    .next_q                 (next_q),
     .spare_valid_q          (spare_valid_q),
     .open_err               (open_err),
     .rsp_err                (rsp_err)
