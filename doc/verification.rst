@@ -927,6 +927,35 @@ beats of one fill consecutive, fills and snoops only to ready agents, snoop
 ids and the CompAck window, memory ids, write beats and the read-after-write
 order. Each unit has its own bound checker.
 
+The snoop engine's checker (``fau_home_snoop_chk``) holds the engine to the
+rules of the snoop channel. A snoop that has been taken is never shown again
+for the same job. While its agent's ready is high and the agent is not being
+swept, a snoop that is not taken stays on the channel unchanged for four
+cycles, and beyond them while no other snoop waits behind it. For every
+pending target of an agent that is out of reset and not being swept, the
+checker counts the choices made for that agent that pass the target over, from
+its job or from its last choice. The count must stay below the number of line
+table entries.
+
+Two directed tests cover the snoop engine's round robin and its response
+checks during a sweep. In ``err_snp_swept_beat_gap`` an agent that is still
+being swept after its reset sends a snoop hit with an unused id, and in a
+fourth case with the id of a snoop outstanding to another agent. Its beat 1
+follows two, three or eight cycles after beat 0. ``SWEEP_PEND_LO`` must still
+show the agent after beat 1, and the hit must leave exactly one log entry. An
+engine that closes the failed hit as soon as its agent counts as swept logs
+beat 1 a second time. In ``snoop_entry_fairness`` the snoop queues of two
+sharers stay full while a requester's ReadOwns of their lines take the line
+table entries from 1 in turn, the first sharer's lines the even entries and
+the second sharer's the odd ones. The first sharer is then snooped through
+entry 0 as well, and that job comes last. Every snoop of the first sharer must
+be shown within 776 cycles of its job. The specification gives no snoop
+latency, so the bound gives each of the three agents with targets one turn per
+line table entry, each of four cycles, and adds eight cycles for the pick. The
+test reads the jobs inside the home (``table_snoop_job``), because no port
+shows them. With one round-robin pointer over the entries shared by all
+agents, the snoop through entry 0 is never shown in this test.
+
 The snoop filter also has a unit testbench (``dv/unit/home_sf``) with its own
 reference of the arrays, claims and waiting lists and a stand-in for the line
 table.

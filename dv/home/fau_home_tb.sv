@@ -59,6 +59,10 @@ module fau_home_tb;
     .home_ready             (bus.home_ready)
   );
 
+  // A snoop is timed from its job, which only the line table and the snoop engine see.
+  assign bus.table_snoop_job_take = dut.table_snoop_job_valid && dut.snoop_table_job_ready;
+  assign bus.table_snoop_job = dut.table_snoop_job;
+
   // every output of the home comes from a flop
   `define HOME_OUTPUTS {bus.home_agent_req_ready, bus.home_agent_fill_valid, bus.home_agent_fill, \
       bus.home_agent_ack_ready, bus.home_agent_wb_ready, bus.home_agent_snp_valid, \

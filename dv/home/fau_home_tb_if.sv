@@ -57,4 +57,8 @@ interface fau_home_tb_if (
 
   logic                   home_soc_irq;
   logic                   home_ready;
+
+  // the line table's snoop jobs, seen inside the home
+  logic                   table_snoop_job_take;
+  home_snoop_job_t        table_snoop_job;
 endinterface

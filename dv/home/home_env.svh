@@ -28,6 +28,11 @@ class home_env;
   home_snoop_take_t      snoop_log[$];
   int                    snoop_waiting[HOME_AGENTS][line_t];
 
+  // snoops shown in every cycle and the snoop jobs, kept while a test sets watch_snoops
+  bit                    watch_snoops;
+  home_snoop_show_t      shown_log[$];
+  home_snoop_job_seen_t  job_log[$];
+
   // what each channel into the home presents, held until taken
   home_request           req_cur;
   home_ack_msg           ack_cur;
@@ -399,8 +404,26 @@ class home_env;
       end
       snoop_log.push_back('{agent: a, line: snp.line, kind: snp.kind, cycle: home_report::cycle});
     end
+    if (watch_snoops) watch_snoop_channel();
     check_snoop_wait();
     ready_seen = agent_ready;
+  endfunction
+
+  function void watch_snoop_channel();
+    if (vif.home_agent_snp_valid)
+      shown_log.push_back('{agent: int'(vif.home_agent_snp.agent), id: int'(vif.home_agent_snp.id),
+                            cycle: home_report::cycle});
+    if (vif.table_snoop_job_take)
+      job_log.push_back('{lte: int'(vif.table_snoop_job.lte), line: vif.table_snoop_job.line,
+                          targets: vif.table_snoop_job.targets, cycle: home_report::cycle});
+  endfunction
+
+  // the first cycle after a job in which its snoop to the agent is shown, or -1
+  function longint first_shown(int a, int id, longint after);
+    foreach (shown_log[i])
+      if (shown_log[i].agent == a && shown_log[i].id == id && shown_log[i].cycle > after)
+        return shown_log[i].cycle;
+    return -1;
   endfunction
 
   // A snoop that the home has shown and withdrawn must be taken before its agent's ready has

@@ -69,3 +69,16 @@ typedef struct {
   home_snp_kind_e kind;
   longint         cycle;
 } home_snoop_take_t;
+
+typedef struct {
+  int     agent;
+  int     id;
+  longint cycle;
+} home_snoop_show_t;
+
+typedef struct {
+  int                   lte;
+  line_t                line;
+  bit [HOME_AGENTS-1:0] targets;
+  longint               cycle;
+} home_snoop_job_seen_t;

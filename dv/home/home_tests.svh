@@ -30,6 +30,8 @@ class home_tests;
   // must be taken within this many cycles of its request's acceptance while its agent's ready
   // is high often enough, and the fill must follow within as many cycles of the snoop.
   localparam int SNOOP_BOUND = 200;
+  // cycles that a snoop not taken is shown before it gives way to the one behind it
+  localparam int SNOOP_HOLD = 4;
 
   home_env    env;
   home_config cfg;
@@ -129,6 +131,8 @@ class home_tests;
       "snoop_ready_toggling":         snoop_ready_toggling();
       "snoop_ready_random":           snoop_ready_random();
       "reset_holder_during_txn":      reset_holder_during_txn();
+      "err_snp_swept_beat_gap":       err_snp_swept_beat_gap();
+      "snoop_entry_fairness":         snoop_entry_fairness();
       default: home_report::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -2105,6 +2109,158 @@ class home_tests;
       home_report::error($sformatf("input B: agent 17 got an INVALIDATE of line %h after its reset",
                                    b_line));
     expect_snoops(38, b_line, 1, INVALIDATE, "input B");
+    env.drain();
+  endtask
+
+  task wait_raw_taken(int channel);
+    while (env.raw_q[channel].size() > 0 || env.raw_cur[channel] != null) env.cycles(1);
+  endtask
+
+  // A hit with a bad id or agent comes from an agent that is still being swept after its reset,
+  // and its beat 1 follows at least gap cycles after beat 0. The hit is dropped whole and only
+  // beat 0 is logged. Case 3 uses the id of a snoop outstanding to another agent.
+  task err_snp_swept_beat_gap();
+    int agent = 12;
+    int gaps[4] = '{2, 3, 8, 2};
+    line_t line = BASE + 42'h9200;
+    home_request r;
+    int held_id = -1;
+    foreach (gaps[c]) begin
+      int id = 200;
+      int code = int'(HOME_ERR_SNP_ID);
+      longint beat0;
+      longint beat1;
+      bit [31:0] pending;
+      bit [31:0] logged;
+      if (c == 3) begin
+        snoop_held(line, r, held_id);
+        id = held_id;
+        code = int'(HOME_ERR_SNP_AGENT);
+      end
+      env.reset_agent(agent, 4);
+      env.cycles(2);
+      env.raw_snprsp(agent, id, 1, 0, '1);
+      wait_raw_taken(3);
+      beat0 = home_report::cycle;
+      env.cycles(gaps[c] - 1);
+      env.raw_snprsp(agent, id, 1, 1, '1);
+      wait_raw_taken(3);
+      beat1 = home_report::cycle;
+      env.read_reg(REG_SWEEP_PEND_LO, pending);
+      if (!pending[agent])
+        home_report::error($sformatf("case %0d: sweep of agent %0d ended before beat 1 was taken",
+                                     c, agent));
+      if (beat1 - beat0 < longint'(gaps[c]))
+        home_report::error($sformatf("case %0d: beat 1 taken %0d cycles after beat 0, expected at least %0d",
+                                     c, beat1 - beat0, gaps[c]));
+      env.cycles(20);
+      env.read_reg(REG_LOG_COUNT, logged);
+      if ((logged & 32'hff0f) != 32'h1)
+        home_report::error($sformatf("case %0d: LOG_COUNT %h after a bad hit with a gap of %0d, expected one entry",
+                                     c, logged, beat1 - beat0));
+      expect_log(code, agent, id, '0, $sformatf("case %0d, bad hit beat 0", c));
+
+      // entries past the first are reported and dropped, so that the next case starts empty
+      for (int e = 1; e < int'(logged[3:0]); e++) begin
+        bit [31:0] info;
+        env.read_reg(REG_LOG_INFO, info);
+        home_report::error($sformatf("case %0d: extra log entry code %0d agent %0d aux %0d", c,
+                                     info[3:0], info[9:4], info[23:16]));
+        env.write_reg(REG_LOG_POP, 32'h1);
+      end
+      env.write_reg(REG_LOG_POP, 32'h2);
+      for (int n = 0; n < 400 && pending[agent]; n += 10) begin
+        env.cycles(10);
+        env.read_reg(REG_SWEEP_PEND_LO, pending);
+      end
+      if (pending[agent]) home_report::error($sformatf("case %0d: sweep of agent %0d never ended", c, agent));
+    end
+    env.agents[1].release_all();
+    env.wait_filled(r);
+    expect_log_empty("after the bad hits");
+    share(agent, line + 1);
+    env.drain();
+  endtask
+
+  function bit job_seen(line_t line);
+    foreach (env.job_log[j]) if (env.job_log[j].line == line) return 1;
+    return 0;
+  endfunction
+
+  // The snoop queues of two sharers stay full while one requester asks for their lines, which
+  // take the line table entries from 1 in turn, the first sharer's the even ones and the second
+  // sharer's the odd ones. The first sharer is then also snooped through entry 0, whose job comes
+  // last. Every snoop of the first sharer must be shown within the bound below of its job. The
+  // specification gives no snoop latency, so the bound allows every waiting agent a turn for
+  // each line table entry, each of SNOOP_HOLD cycles.
+  task snoop_entry_fairness();
+    int first = 10;
+    int second = 11;
+    int reader = 2;
+    int writer = 3;
+    int requester = 1;
+    int waiting_agents = 3;
+    int count = HOME_LTE_GEN - 2 < 20 ? HOME_LTE_GEN - 2 : 20;
+    int bound = waiting_agents * HOME_LTE * SNOOP_HOLD + 8;
+    line_t entry_line = BASE + 42'ha100;
+    home_request others[$];
+    home_request reading;
+    home_request owning;
+    longint worst = 0;
+    int targets = 0;
+    for (int i = 1; i <= count; i++) share(i % 2 == 0 ? first : second, BASE + 42'ha000 + line_t'(i));
+    share(first, entry_line);
+    env.fabric_hold[first] = 1;
+    env.fabric_hold[second] = 1;
+
+    // entry 0 waits for the reader's CompAck, with the ReadOwn queued behind
+    env.agents[reader].hold_acks = 1;
+    reading = env.agents[reader].request(entry_line, HOME_OP_READ_SHARED);
+    env.wait_filled(reading);
+    owning = env.agents[writer].request(entry_line, HOME_OP_READ_OWN);
+    for (int n = 0; n < 200 && !owning.accepted; n++) env.cycles(1);
+
+    env.watch_snoops = 1;
+    for (int i = 1; i <= count; i++)
+      others.push_back(env.agents[requester].request(BASE + 42'ha000 + line_t'(i), HOME_OP_READ_OWN));
+    for (int n = 0; n < 1000 && !others[$].accepted; n++) env.cycles(1);
+    env.cycles(100);
+    env.agents[reader].release_all();
+    for (int n = 0; n < 200 && !job_seen(entry_line); n++) env.cycles(1);
+    if (!job_seen(entry_line))
+      home_report::error($sformatf("no snoop job for line %h after the CompAck", entry_line));
+    env.cycles(bound + 1);
+
+    foreach (env.job_log[j]) begin
+      longint shown;
+      longint wait_cycles;
+      if (!env.job_log[j].targets[first]) continue;
+      targets++;
+      shown = env.first_shown(first, env.job_log[j].lte, env.job_log[j].cycle);
+      wait_cycles = shown < 0 ? home_report::cycle - env.job_log[j].cycle : shown - env.job_log[j].cycle;
+      if (wait_cycles > worst) worst = wait_cycles;
+      if (shown < 0)
+        home_report::error($sformatf("snoop of line %h to agent %0d through entry %0d not shown within %0d cycles of its job",
+                                     env.job_log[j].line, first, env.job_log[j].lte, wait_cycles));
+      else if (wait_cycles > longint'(bound))
+        home_report::error($sformatf("snoop of line %h to agent %0d through entry %0d shown %0d cycles after its job, bound %0d",
+                                     env.job_log[j].line, first, env.job_log[j].lte, wait_cycles,
+                                     bound));
+      if (env.job_log[j].line == entry_line && shown >= 0)
+        home_report::info($sformatf("snoop of line %h through entry %0d shown %0d cycles after its job",
+                                    entry_line, env.job_log[j].lte, wait_cycles));
+    end
+    if (targets != count / 2 + 1)
+      home_report::error($sformatf("%0d snoop jobs for agent %0d, expected %0d", targets, first,
+                                   count / 2 + 1));
+    home_report::info($sformatf("longest wait of agent %0d's snoops for their first showing %0d cycles",
+                                first, worst));
+    env.watch_snoops = 0;
+
+    env.fabric_hold[first] = 0;
+    env.fabric_hold[second] = 0;
+    foreach (others[i]) env.wait_filled(others[i]);
+    env.wait_filled(owning);
     env.drain();
   endtask
 endclass

@@ -484,13 +484,13 @@ home's record, every request answered once).
 | Snoop filter bank arbitration: an update held for one cycle behind the lookup in the input register, on that lookup's set or another set of its bank, and the sweep taking a bank ahead of a lookup past the empty input register | `update_hold_one_set`, `update_hold_two_sets`, `sweep_direct_lookup` (`dv/unit/home_sf`) |
 | Snoop filter evictions of owned and shared lines, with the owner's write-back crossing the eviction's snoop, and the eviction pool | `evict_owned`, `evict_shared`, `sf_evict_owned`, `sf_evict_shared`, `evict_owned_crossing_wb`, `evict_pool_empty` |
 | Write-backs that join a transaction, overtake their CompAck or take a write-back pool entry, with the recorded entry judging them | `wb_overtakes_compack`, `owner_rerequest_before_wb`, `owner_rerequest_behind`, `general_pool_full_wb`, `wb_pool_full`, `grant_owned_own_miss` |
-| Snoop engine: fan-out to every holder, one snoop per cycle, per-agent fabric readies with a snoop held on the channel until taken or for four cycles, response checks and hit data capture | `readown_many_sharers`, `grant_owned_shared_hit_keep`, `snoop_full_queues`, `snoop_ready_toggling`, `snoop_ready_random`, `rand_64_agents` |
+| Snoop engine: fan-out to every holder, one snoop per cycle, each agent's targets in a round robin of its own, per-agent fabric readies with a snoop held on the channel until taken or for four cycles, response checks and hit data capture | `readown_many_sharers`, `grant_owned_shared_hit_keep`, `snoop_full_queues`, `snoop_ready_toggling`, `snoop_ready_random`, `snoop_entry_fairness`, `rand_64_agents` |
 | Data path: two-beat fills and write-backs, 16-line write buffer, fill buffer per line table entry, copy of hit data for memory | `write_buffer_full`, `clean_wb_after_forward`, `rand_mem_backpressure` |
 | Memory interface: 32 tracked writes, reads after every tracked write of their line, out-of-order read data, write responses from the cycle after beat 1 | `wb_then_reread`, `reread_behind_write`, `perf_random_grants`, `rand_mem_backpressure`, `rand_64_agents` and `rand_many_lines` with `+MEM_WRITE_LATENCY=1` |
 | Agent reset: queued requests completed without a fill, the reset requester's transaction completed, snoops counted as answered, fills withdrawn, the sweep | `reset_agent_mid_traffic`, `reset_queued_request`, `reset_queued_rerequest`, `reset_queued_victim`, `reset_requester_owner_wb`, `reset_owner_snoop_pending`, `reset_owner_wb_pending`, `reset_owner_at_lookup`, `reset_requester_fill_pending`, `reset_wb_before_compack`, `reset_after_wb`, `reset_half_wb`, `reset_first_cycle`, `reset_holder_during_txn`, `plug_fau_reset`, `plug_fau_reset_async` |
 | Agent reset with messages of the agent waiting between the ports and the line table, each with the outcome the specification gives for its place | `reset_request_in_skid`, `reset_requester_at_accept`, `reset_ack_at_accept`, `reset_ack_queued`, `reset_ack_leaving_queue`, `reset_wb_after_ack`, `reset_wb_queued`, `reset_overlap_other_wb`, `reset_owner_before_snoop` |
 | Home reset with every agent, entered at a clock edge, `home_ready` 136 cycles after the release | `reset_home_mid_traffic`, `reset_home_async`, `reset_first_cycle`, `line_zero_after_reset` |
-| Protocol errors logged (eight entries, lost count, interrupt), the message dropped | `err_opcode`, `err_not_ready`, `err_ack`, `err_wb_owner`, `err_wb_beat`, `err_snp_id`, `err_snp_agent`, `err_snp_beat`, `err_log_overflow`, `err_log_same_cycle`, `err_lost_saturates` |
+| Protocol errors logged (eight entries, lost count, interrupt), the message dropped, a failed snoop hit logged at its first beat only | `err_opcode`, `err_not_ready`, `err_ack`, `err_wb_owner`, `err_wb_beat`, `err_snp_id`, `err_snp_agent`, `err_snp_beat`, `err_snp_swept_beat_gap`, `err_log_overflow`, `err_log_same_cycle`, `err_lost_saturates` |
 | APB4 register file with counters, described for software in `sw/fau_home_regs.h` | `regs_reset_values`, `regs_access`, `regs_counters` |
 | The FAU's RTL plugged in as agent 0 with its own reference model, beside other agents, a monitor of where its misses spend their cycles, and the random-lines figure taken only over a whole window of nearly all misses | `plug_directed_amoadd`, `plug_rand_atomics`, `plug_shared_readers`, `plug_idle_fill_latency`, `plug_perf_random_lines` (`dv/tests/cases/home_fau.list`) |
 
