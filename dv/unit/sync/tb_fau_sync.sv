@@ -503,7 +503,8 @@ module tb_fau_sync;
       loss_loc = $urandom_range(0, NUM_LOCS - 1);
       if (alu_sync_evt_valid && alu_sync_evt.loc == locs[loss_loc]) loss_loc = -1;
     end
-    if (force_loss_loc >= 0 && loss_loc < 0 &&
+    // a forced loss is held until the unit can take it, as the store holds its read-out
+    if (force_loss_loc >= 0 && loss_loc < 0 && sync_store_loss_ready &&
         !(alu_sync_evt_valid && alu_sync_evt.loc == locs[force_loss_loc])) begin
       loss_loc       = force_loss_loc;
       force_loss_loc = -1;
@@ -1114,6 +1115,31 @@ module tb_fau_sync;
     drain("loss behind write");
   endtask
 
+  // Barrier arrivals that complete at once, offered in every cycle, with parks queued behind
+  // them. Each park must reach the wait table within a few cycles.
+  task automatic phase_barrier_stream();
+    quiet();
+    rsp_ready_pct = 100;
+    bar_pct       = 100;
+    bar_ids       = 4;
+    bar_max_count = 1;
+    run(20);
+    for (int round = 0; round < 8; round++) begin
+      int id;
+      int waited = 0;
+      park_directed(round % NUM_LOCS, 0, id);
+      while (dut.u_evq.count_q != 0 && waited < 40) begin
+        step();
+        waited++;
+      end
+      check(dut.u_evq.count_q == 0, $sformatf(
+            "round %0d: park left the event queue between barrier arrivals", round));
+      run($urandom_range(0, 7));
+    end
+    bar_pct = 0;
+    drain("barrier stream");
+  endtask
+
   // answers blocked at egress while a wake waits and losses stream in
   task automatic phase_loss_flood();
     int id;
@@ -1187,6 +1213,8 @@ module tb_fau_sync;
       phase_restore_write();
     end else if (test == "loss_behind_write") begin
       phase_loss_behind_write();
+    end else if (test == "barrier_stream") begin
+      phase_barrier_stream();
     end else begin
       phase_random(20000, 1'b0);
       phase_barrier_reset();
