@@ -234,14 +234,18 @@ tests are those of ``dv/tests/cases/top.list``, and
      - Responses are blocked (no response credits, or a long barrier release)
        while lines leave the store one per cycle. Every line that left sent a
        loss event into the 16-entry event queue, which overflowed and
-       overwrote a queued event, so a waiter was never answered.
+       overwrote a queued event, so a waiter was never answered. With losses
+       held until the writes of their line queued before them had left, a
+       later snoop of a watched line waited for response credits while the
+       wake buffers were full.
      - Only a line whose watched bit is set sends a loss. Losses bypass the
        event queue and the loss port is ready whenever the unit is out of
        reset. A loss answers its waiters RECHECK at once, or once the
        youngest write of its line queued before it has left the queue. The
        store holds a read-out's completion until its loss is taken.
      - dv/unit/sync (blocked responses with a stream of losses, and
-       ``loss_behind_write``), dv/unit/store, waitne_evict, waitne_snoop
+       ``loss_behind_write``), dv/unit/store, waitne_evict, waitne_snoop,
+       snoop_no_credit_waiters
    * - REV-3
      - major
      - A WAITNE answered RETRY because the wait table is full leaves its line

@@ -166,6 +166,14 @@ stray_fill_outstanding      every tracker waiting for its fill, then in each of
 reset_async                 ``rst_n`` asserted a few picoseconds before a rising
                             edge in mid-traffic, the unit entering reset at the
                             second edge after it
+snoop_no_credit_waiters     no response credit while writes wake 24 waiters on
+                            six lines, so that the wake buffers fill and later
+                            writes wait in the event queue, then snoops of the
+                            six lines, an eviction of a watched line and snoops
+                            of two more, each snoop answered within 24 cycles
+                            before any credit returns, and afterwards every
+                            waiter answered OK with its changed word if that
+                            word left with the line, else RECHECK
 ==========================  ===================================================
 
 The other tests of ``top.list`` are directed tests of the design review's
@@ -240,6 +248,9 @@ mean anything there. ``perf_random_lines`` measures a target that rests on 48
 trackers covering the fill latency. ``wait_way_all_pinned`` and
 ``waitne_evict`` need every way of one set held by busy lines, which seven
 usable line-table entries cannot do against eight ways.
+``snoop_no_credit_waiters`` parks 32 waiters. No layout tried with the eight
+waiters of the reduced wait table made a snoop wait in the second case of
+REV-2, so the test is not run there.
 
 The home node's general pool has eight entries at reduced size, as many as a
 snoop filter set has ways. ``set_zero_after_reset`` holds the CompAcks of all

@@ -6,6 +6,7 @@ class fau_tests;
   bit       apply_done;
   bit       reset_done;
   localparam int QUEUE_SLOTS = 8;
+  localparam int WAITED_LINES = 6;
 
   function new(fau_env env);
     this.env = env;
@@ -2875,6 +2876,320 @@ class fau_tests;
     env.drain();
   endtask
 
+  // waited words of snoop_no_credit_waiters: D at byte 0, D at byte 8 and W at byte 20
+  function int waited_offset(int word);
+    return word == 0 ? 0 : word == 1 ? 8 : 20;
+  endfunction
+
+  function fau_size_e waited_size(int word);
+    return word == 2 ? SZ_W : SZ_D;
+  endfunction
+
+  function bit [47:0] waited_addr(line_t line, int word);
+    return {line, 6'(waited_offset(word))};
+  endfunction
+
+  function bit [127:0] waited_word(line_data_t data, int word);
+    return read_operand(data, waited_offset(word), size_bytes(waited_size(word)));
+  endfunction
+
+  function int waiters_on(int word);
+    return word == 0 ? 2 : 1;
+  endfunction
+
+  // SWAP.D, XOR.D or ADD.W.NR, each of which moves the word away from its value
+  function tb_op waited_write(int rid, line_t line, int word, bit [127:0] value,
+                              output bit [127:0] changed);
+    bit [127:0] flip = {64'd0, rand64() | 64'd1};
+    bit [ 47:0] addr = waited_addr(line, word);
+    case (word)
+      0: begin
+        changed = value ^ flip;
+        return env.make(rid, OP_SWAP, SZ_D, addr, changed);
+      end
+      1: begin
+        changed = value ^ flip;
+        return env.make(rid, OP_XOR, SZ_D, addr, flip);
+      end
+      default: begin
+        changed = (value + 128'd1) & size_mask(SZ_W);
+        return env.make(rid, OP_ADD, SZ_W, addr, 128'd1, 0, 1);
+      end
+    endcase
+  endfunction
+
+  task wait_sent(tb_op ops[$], int limit);
+    longint deadline = tb_report::cycle + longint'(limit);
+    foreach (ops[i]) begin
+      while (!ops[i].sent && tb_report::cycle < deadline) env.cycles(1);
+      if (!ops[i].sent) begin
+        tb_report::error($sformatf("%s: never sent", ops[i].describe()));
+        return;
+      end
+    end
+  endtask
+
+  // snoop a held line and wait up to 200 cycles for its last answer beat
+  task snoop_in_budget(line_t line, inout longint worst, output bit stuck);
+    longint asked = tb_report::cycle;
+    longint deadline;
+    longint latency;
+    stuck = 0;
+    if (!held(line)) begin
+      tb_report::error($sformatf("line %h not held for its snoop", line));
+      return;
+    end
+    env.home.force_queue.push_back(line);
+    while (env.home.force_queue.size() > 0 && tb_report::cycle < asked + 10) env.cycles(1);
+    if (env.home.snp_line != line || env.home.snp_start <= asked) begin
+      tb_report::error($sformatf("line %h not snooped", line));
+      return;
+    end
+
+    deadline = env.home.snp_start + 200;
+    while (!snoop_idle() && tb_report::cycle < deadline) env.cycles(1);
+    if (!snoop_idle()) begin
+      tb_report::error($sformatf(
+                       "snoop of line %h unanswered 200 cycles after it was offered, with no response credit",
+                       line
+                       ));
+      stuck = 1;
+      return;
+    end
+    latency = env.home.last_snoop_latency;
+    tb_report::info($sformatf("snoop of line %h answered in %0d cycles", line, latency));
+    if (latency > worst) worst = latency;
+    if (latency > 24)
+      tb_report::error($sformatf(
+                       "snoop of line %h answered after %0d cycles with no response credit, limit 24",
+                       line,
+                       latency
+                       ));
+  endtask
+
+  // Response credits are withheld while writes wake waiters parked on six lines, so that the
+  // wake buffers fill and later writes of those lines wait in the event queue. Snoops of the
+  // six lines, an eviction of a watched line and snoops of two more watched lines must still be
+  // answered. Once the credits return, a waiter must be answered OK with the word its write
+  // left if its line left after that write, else RECHECK.
+  task snoop_no_credit_waiters();
+    int                 evict_set = 40;
+    line_t              line            [WAITED_LINES];
+    bit         [127:0] value           [WAITED_LINES] [3];
+    bit         [127:0] changed         [WAITED_LINES] [3];
+    bit                 left            [WAITED_LINES];
+    line_data_t         left_data       [WAITED_LINES];
+    line_t              set_lines       [    NUM_WAYS];
+    bit         [127:0] set_value       [    NUM_WAYS];
+    bit                 set_left        [    NUM_WAYS];
+    int                 set_outs        [    NUM_WAYS];
+    tb_op               probes          [           $];
+    tb_op               filler          [           $];
+    tb_op               waiters         [           $];
+    int                 waiter_line     [           $];
+    int                 waiter_word     [           $];
+    tb_op               writes          [           $];
+    tb_op               late            [           $];
+    int                 order           [           $];
+    tb_op               miss;
+    int                 victim = -1;
+    int                 changed_out = 0;
+    longint             worst = 0;
+    longint             responses_at;
+    longint             deadline;
+    bit                 stuck = 0;
+
+    cfg.agent_modify_pct = 0;
+    start();
+    foreach (line[i]) line[i] = owned_line(8000 + i);
+    foreach (set_lines[k]) set_lines[k] = set_line(evict_set, k);
+
+    // credits withheld, the probes then a filler spend those the unit holds
+    cfg.rsp_credit_pct = 0;
+    env.cycles(2);
+    foreach (line[i]) begin
+      for (int word = 0; word < 3; word++) begin
+        probes.push_back(env.make(1, OP_ADD, waited_size(word), waited_addr(line[i], word), 0));
+      end
+    end
+    foreach (set_lines[k]) probes.push_back(env.make(1, OP_ADD, SZ_D, {set_lines[k], 6'd0}, 0));
+    if (env.rsp_grants < probes.size())
+      tb_report::error($sformatf(
+                       "only %0d response credits for %0d probes", env.rsp_grants, probes.size()));
+    send_all(probes);
+    wait_all(probes, 5000);
+    foreach (line[i]) begin
+      for (int word = 0; word < 3; word++) value[i][word] = probes[3*i+word].rsp_data;
+    end
+    foreach (set_lines[k]) set_value[k] = probes[3*WAITED_LINES+k].rsp_data;
+
+    deadline = tb_report::cycle + 20000;
+    while (env.rsp_grants > 0 && tb_report::cycle < deadline) begin
+      int batch = env.rsp_grants < 16 ? env.rsp_grants : 16;
+      filler.delete();
+      for (int n = 0; n < batch; n++) begin
+        filler.push_back(env.make(2, OP_ADD, SZ_D, {owned_line(8030), 6'(8 * (n % 8))}, 1));
+      end
+      send_all(filler);
+      wait_all(filler, 5000);
+    end
+    if (env.rsp_grants > 0) tb_report::error("response credits never ran out");
+    responses_at = env.responses;
+
+    // waiters on every word, then on each line of the set
+    foreach (line[i]) begin
+      for (int word = 0; word < 3; word++) begin
+        for (int n = 0; n < waiters_on(word); n++) begin
+          int rid = 20 + waiters.size();
+          bit [47:0] addr = waited_addr(line[i], word);
+          waiters.push_back(env.make(rid, OP_WAITNE, waited_size(word), addr, value[i][word]));
+          waiter_line.push_back(i);
+          waiter_word.push_back(word);
+        end
+      end
+    end
+    foreach (set_lines[k]) begin
+      int rid = 20 + waiters.size();
+      waiters.push_back(env.make(rid, OP_WAITNE, SZ_D, {set_lines[k], 6'd0}, set_value[k]));
+      waiter_line.push_back(WAITED_LINES + k);
+      waiter_word.push_back(0);
+    end
+    send_all(waiters);
+    wait_sent(waiters, 2000);
+    env.cycles(100);
+
+    // four writes take the wake buffers
+    for (int i = 0; i < 4; i++)
+      writes.push_back(waited_write(60 + 3 * i, line[i], 0, value[i][0], changed[i][0]));
+    send_all(writes);
+    wait_sent(writes, 2000);
+    env.cycles(60);
+
+    // the others wait behind them, the first words of the last two lines first
+    for (int i = 4; i < WAITED_LINES; i++)
+      late.push_back(waited_write(60 + 3 * i, line[i], 0, value[i][0], changed[i][0]));
+    send_all(late);
+    wait_sent(late, 2000);
+    foreach (late[n]) writes.push_back(late[n]);
+    late.delete();
+    foreach (line[i]) begin
+      for (int word = 1; word < 3; word++) begin
+        int rid = 60 + 3 * i + word;
+        late.push_back(waited_write(rid, line[i], word, value[i][word], changed[i][word]));
+      end
+    end
+    send_all(late);
+    wait_sent(late, 2000);
+    foreach (late[n]) writes.push_back(late[n]);
+    env.cycles(200);
+
+    // snoops, the last two lines first
+    for (int i = 4; i < WAITED_LINES; i++) order.push_back(i);
+    for (int i = 0; i < 4; i++) order.push_back(i);
+    foreach (order[n]) begin
+      int i = order[n];
+      int outs = count_of(env.home.line_out_count, line[i]);
+      snoop_in_budget(line[i], worst, stuck);
+      if (stuck) break;
+      left[i] = count_of(env.home.line_out_count, line[i]) != outs;
+      if (left[i]) left_data[i] = env.home.memory(line[i]);
+    end
+
+    // a miss in a set whose every way is watched evicts a watched line
+    foreach (set_lines[k]) set_outs[k] = count_of(env.home.line_out_count, set_lines[k]);
+    if (!stuck) begin
+      miss = env.make(9, OP_ADD, SZ_D, {set_line(evict_set, NUM_WAYS), 6'd0}, 1);
+      env.issue(miss);
+      deadline = tb_report::cycle + 1000;
+      while (victim < 0 && tb_report::cycle < deadline) begin
+        env.cycles(1);
+        foreach (set_lines[k])
+        if (count_of(env.home.line_out_count, set_lines[k]) != set_outs[k]) victim = k;
+      end
+      if (victim < 0) begin
+        tb_report::error($sformatf(
+                         "no watched line of set %0d written back within 1000 cycles with no response credit",
+                         evict_set
+                         ));
+      end else begin
+        int snooped = 0;
+        tb_report::info($sformatf("watched line %h evicted", set_lines[victim]));
+        foreach (set_lines[k]) begin
+          if (k == victim || snooped == 2 || stuck || !held(set_lines[k])) continue;
+          snoop_in_budget(set_lines[k], worst, stuck);
+          snooped++;
+        end
+        if (snooped < 2) tb_report::error("fewer than two watched lines of the set snooped");
+      end
+    end
+    foreach (set_lines[k]) begin
+      set_left[k] = count_of(env.home.line_out_count, set_lines[k]) != set_outs[k];
+    end
+    if (env.responses != responses_at) tb_report::error("responses sent without credits");
+
+    // with fewer than five changed words out, the four wake buffers were never all taken
+    foreach (line[i]) begin
+      for (int word = 0; word < 3; word++) begin
+        if (left[i] && waited_word(left_data[i], word) == changed[i][word]) changed_out++;
+      end
+    end
+    tb_report::info($sformatf(
+                    "%0d changed words left the unit with no response credit, worst snoop %0d cycles",
+                    changed_out,
+                    worst
+                    ));
+    if (!stuck && changed_out < 5)
+      tb_report::error(
+          $sformatf(
+          "only %0d changed words left the unit, so no loss met a blocked queue", changed_out));
+
+    // Credits back, then a write wakes each waiter of the set still parked. Lines that left
+    // take no write, because bringing one back would evict another with its waiter.
+    cfg.rsp_credit_pct = 100;
+    foreach (set_lines[k]) begin
+      tb_op o;
+      if (set_left[k]) continue;
+      o = env.make(80 + k, OP_XOR, SZ_D, {set_lines[k], 6'd0}, 1);
+      env.issue(o);
+      writes.push_back(o);
+    end
+    if (miss != null) writes.push_back(miss);
+    wait_all(waiters, 20000);
+    wait_all(writes, 20000);
+
+    foreach (waiters[w]) begin
+      tb_op          o = waiters[w];
+      int            i = waiter_line[w];
+      int            word = waiter_word[w];
+      bit    [127:0] found;
+      string         what;
+      if (i >= WAITED_LINES) begin
+        what = $sformatf("waiter on set line %h", set_lines[i-WAITED_LINES]);
+        if (set_left[i-WAITED_LINES]) expect_answer(o, ST_RECHECK, 0, what);
+        else expect_answer(o, ST_OK, set_value[i-WAITED_LINES] ^ 128'd1, what);
+        continue;
+      end
+      what = $sformatf("waiter on line %h byte %0d", line[i], waited_offset(word));
+      if (!left[i]) begin
+        // not snooped, so either answer can be right
+        if (o.rsp_status != ST_RECHECK) expect_answer(o, ST_OK, changed[i][word], what);
+        continue;
+      end
+      found = waited_word(left_data[i], word);
+      if (found == changed[i][word]) expect_answer(o, ST_OK, changed[i][word], what);
+      else if (found == value[i][word]) expect_answer(o, ST_RECHECK, 0, what);
+      else
+        tb_report::error($sformatf(
+                         "%s: line left with the word %h, neither %h nor %h",
+                         what,
+                         found,
+                         value[i][word],
+                         changed[i][word]
+                         ));
+    end
+    env.drain();
+  endtask
+
   task run(string name);
     case (name)
       "directed_amoadd":           directed_amoadd();
@@ -2933,6 +3248,7 @@ class fau_tests;
       "log_fill_tracker_tag":      log_fill_tracker_tag();
       "stray_fill_outstanding":    stray_fill_outstanding();
       "waitne_nr_adds":            waitne_nr_adds();
+      "snoop_no_credit_waiters":   snoop_no_credit_waiters();
       default:                     tb_report::error($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -46,7 +46,7 @@ reference model.
 | One operation per cycle on a hot word through the forwarding loop | `perf_hot_counter` |
 | 32 KiB owned-line store (64 sets of 8 ways) in SRAM macros, pseudo-LRU, victim write-back, two-line fill landing buffer | `rand_set_conflict`, `evict_last_op`, `perf_random_lines` |
 | Ownership agent with 48 trackers, two-beat fills, a separate CompAck channel and write-back channel | `perf_random_lines`, `compack_blocked_readown`, `reserved_entry_fill` |
-| Snoops on their own path, never waiting for request credits or trackers, answered within the snoop budget | `snoop_random`, `snoop_during_rerequest`, `snoop_in_release`, `snoop_evicting_blocked`, `snoop_evicting_no_tracker`, `snoop_crossing_writeback`, `hot_row_bank`, `perf_snoop_latency` |
+| Snoops on their own path, never waiting for request credits or trackers, answered within the snoop budget | `snoop_random`, `snoop_during_rerequest`, `snoop_in_release`, `snoop_evicting_blocked`, `snoop_evicting_no_tracker`, `snoop_crossing_writeback`, `snoop_no_credit_waiters`, `hot_row_bank`, `perf_snoop_latency` |
 | OWNED and PASSTHRU regions (16), changed at run time with APPLY once no op of the region is in flight, requests accepted before the write checked against the old table | `passthru`, `region_change_in_flight`, `apply_during_release`, `accepted_before_apply` |
 | Merging of non-returning adds into per-line partials in OWNED regions, folded on write-back and snoop | `partial_eviction`, `evict_merged`, `clean_merge_evict`, `clean_merge_fold`, `clean_merge_snoop`, `merge_watched` |
 | 64 hardware barriers with reset, in every request size | `barrier`, `barrier_quad`, `barrier_reset_release` |
