@@ -241,7 +241,8 @@ tests are those of ``dv/tests/cases/top.list``, and
        youngest write of its line queued before it has left the queue. The
        store holds a read-out's completion until its loss is taken.
      - dv/unit/sync (blocked responses with a stream of losses, and
-       ``loss_behind_write``), dv/unit/store, waitne_evict, waitne_snoop
+       ``loss_behind_write``), dv/unit/store, waitne_evict, waitne_snoop,
+       snoop_no_credit_waiters
    * - REV-3
      - major
      - A WAITNE answered RETRY because the wait table is full leaves its line
