@@ -181,10 +181,7 @@ queue. For each entry the decision takes the key compare and a check of four
 lane bits, and no stored value is compared.
 
 Barrier arrivals are registered, decided against their context in the next
-cycle and applied to the wait table in the cycle after. A park at the head of
-the event queue that waited a cycle on these two stages lowers
-``sync_ingress_bar_ready`` until it has gone, because arrivals taken in every
-other cycle would keep it waiting. The applying stage
+cycle and applied to the wait table in the cycle after. The applying stage
 has the payload RAM port and a response lane reserved, and the port then
 serves answers and parks in this order. A barrier reset is delayed by one
 cycle so that it keeps its order against the arrivals. The entry and answer

@@ -115,7 +115,6 @@ module fau_sync
 
   // barrier arrival and decision stages
   logic                              bar_take;
-  logic                              park_blocked_q;
   logic                              bar_a_valid_q;
   fau_bar_req_t                      bar_a_q;
   logic                              bar_table_full;
@@ -257,20 +256,12 @@ module fau_sync
   );
 
   // barrier arrivals, registered, decided, then applied to the table
-  // A park that waited on the barrier stages stops arrivals until it has gone, since arrivals
-  // in every other cycle would otherwise keep it waiting.
-  assign sync_ingress_bar_ready = active_q && !park_blocked_q &&
+  assign sync_ingress_bar_ready = active_q &&
       ((RSP_CNT_W'(rsp_count) + RSP_CNT_W'(lane_q) + RSP_CNT_W'(bar_a_valid_q) +
         RSP_CNT_W'(bar_t_valid_q) + RSP_CNT_W'(1)) < RSP_CNT_W'(RSP_DEPTH));
   assign bar_take = ingress_sync_bar_valid && sync_ingress_bar_ready;
   assign bar_table_full = (used_count_q + USED_W'(bar_t_valid_q && bar_t_park_q)) >=
                           USED_W'(NUM_WAITERS);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) park_blocked_q <= 1'b0;
-    else
-      park_blocked_q <= ev_park && free_valid_q && park_allowed && (bar_a_valid_q || bar_t_valid_q);
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
