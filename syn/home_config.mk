@@ -4,3 +4,9 @@ include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
 export VERILOG_FILES = $(addprefix $(FAU_ROOT)/,$(filter %.sv,$(shell cat $(FAU_ROOT)/rtl/fau_home.f)))
 FAU_MACROS = fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64
+
+# the data path's write buffer macros take their data from flops one cell away, and detailed
+# routing took 12 ps off their hold slack at BC after the repair, so the repair keeps more margin
+ifeq ($(DESIGN_NAME),fau_home_data)
+export HOLD_SLACK_MARGIN = 30
+endif
