@@ -2873,304 +2873,6 @@ class fau_tests;
       end
       read_reg_expect(12'h018, 32'h0, $sformatf("round %0d: LOG_COUNT after popping", round));
     end
-  function bit all_sent(tb_op ops[$]);
-    foreach (ops[i]) if (!ops[i].sent) return 0;
-    return 1;
-  endfunction
-
-  function bit [31:0] half_of(bit [63:0] value, int word);
-    return value[32*(word%2)+:32];
-  endfunction
-
-  // A waiter parked on states[0], and states[1] to states[last] are the writes of its 8-byte
-  // word that took effect before its line left, or so far if the line stayed.
-  function int first_change(tb_op o, bit [63:0] states[$], int last);
-    int word = o.offset / 4;
-    for (int h = 1; h <= last; h++) begin
-      if (half_of(states[h], word) != half_of(states[0], word)) return h;
-    end
-    return -1;
-  endfunction
-
-  function void check_waiter(tb_op o, bit [63:0] states[$], int last, bit line_left, string what);
-    int word = o.offset / 4;
-    int first = first_change(o, states, last);
-    bit found = 0;
-    if (first < 0) begin
-      if (line_left ? (!o.responded || o.rsp_status != ST_RECHECK) : o.responded)
-        tb_report::error($sformatf(
-                         "%s: %s answered %0d with %h, but no write changed its word",
-                         what,
-                         o.describe(),
-                         o.responded ? o.rsp_status : -1,
-                         o.rsp_data
-                         ));
-      return;
-    end
-    for (int h = first; h <= last; h++) found |= o.rsp_data == {96'd0, half_of(states[h], word)};
-    if (!o.responded || o.rsp_status != ST_OK || !found) begin
-      bit [31:0] changed = half_of(states[first], word);
-      tb_report::error($sformatf(
-                       "%s: %s answered %0d with %h, but write %0d of its 8-byte word changed it to %h before the line left",
-                       what,
-                       o.describe(),
-                       o.responded ? o.rsp_status : -1,
-                       o.rsp_data,
-                       first,
-                       changed
-                       ));
-    end
-  endfunction
-
-  // The snooped line, index 0 of the set, has per_word waiters on each of its 4-byte words
-  // and the other seven lines one on each. A burst of writes, two in three to the snooped
-  // line, is accepted one per cycle from cycle at, and the snoop is offered in cycle
-  // at + delay. The testbench knows every word after every write, so the line's data at the
-  // snoop tells how many of its writes took effect before it left.
-  task snoop_waiters_round(int set, int delay, int per_word, int hold, output longint latency);
-    localparam int BURST = 24;
-    line_t lines[8];
-    bit [63:0] history[8][8][$];
-    int outs[8];
-    tb_op setup[$];
-    tb_op waiters[$];
-    tb_op burst[$];
-    int burst_line[$];
-    int burst_word[$];
-    int burst_step[$];
-    int order[$];
-    int taken = -1;
-    line_data_t left;
-    longint at;
-    longint deadline;
-    int woken = 0;
-    int unsigned credit_pct = cfg.rsp_credit_pct;
-    tb_op probe;
-    string what = $sformatf("set %0d, %0d per word", set, per_word);
-
-    if (hold > 0) what = {what, ", no response credit"};
-    what = $sformatf("%s, snoop %0d cycles after the first write", what, delay);
-    latency = -1;
-    foreach (lines[k]) lines[k] = set_line(set, k);
-
-    // known words, then the waiters behind them
-    foreach (lines[k]) begin
-      for (int j = 0; j < 8; j++) begin
-        bit [47:0] addr = {lines[k], 6'(8 * j)};
-        history[k][j].push_back(rand64());
-        setup.push_back(env.make(k, OP_SWAP, SZ_D, addr, {64'd0, history[k][j][0]}));
-      end
-    end
-    send_all(setup);
-    wait_all(setup, 5000);
-    foreach (lines[k]) begin
-      for (int w = 0; w < 16; w++) begin
-        bit [ 47:0] addr = {lines[k], 6'(4 * w)};
-        bit [127:0] value = {96'd0, half_of(history[k][w/2][0], w)};
-        repeat (k == 0 ? per_word : 1) begin
-          waiters.push_back(env.make(16 + waiters.size() % 128, OP_WAITNE, SZ_W, addr, value));
-        end
-      end
-    end
-    send_all(waiters);
-    deadline = tb_report::cycle + 2000;
-    while (!all_sent(waiters) && tb_report::cycle < deadline) env.cycles(1);
-    // every waiter of the line has read its word once the probe behind them is answered
-    probe = env.make(15, OP_ADD, SZ_D, {lines[0], 6'd0}, 0);
-    env.issue(probe);
-    wait_answer(probe);
-    if (probe.rsp_data != {64'd0, history[0][0][0]})
-      tb_report::error(
-          $sformatf("%s: probe answered %h, expected %h", what, probe.rsp_data, history[0][0][0]));
-    foreach (waiters[i]) begin
-      if (waiters[i].responded)
-        tb_report::error($sformatf(
-                         "%s: %s answered %0d before any write",
-                         what,
-                         waiters[i].describe(),
-                         waiters[i].rsp_status
-                         ));
-    end
-    foreach (lines[k]) begin
-      wait_held(lines[k]);
-      outs[k] = count_of(env.home.line_out_count, lines[k]);
-    end
-
-    // SWAP, XOR and ADD change both halves of their 8-byte word, XOR.W one
-    for (int i = 0; i < BURST; i++) begin
-      int k = (i % 3 == 2) ? 1 + (i / 3) % 7 : 0;
-      int j = (i % 3 == 2) ? (set + i / 3) % 8 : (i - i / 3) % 8;
-      bit [47:0] addr = {lines[k], 6'(8 * j)};
-      bit [63:0] a = {32'($urandom_range(1000, 1)), $urandom() | 32'd1};
-      bit [63:0] previous = history[k][j][$];
-      case (i % 5)
-        0: begin
-          burst.push_back(env.make(250, OP_SWAP, SZ_D, addr, {64'd0, previous ^ a}));
-          history[k][j].push_back(previous ^ a);
-        end
-        1: begin
-          burst.push_back(env.make(250, OP_XOR, SZ_D, addr, {64'd0, a}, 0, 1));
-          history[k][j].push_back(previous ^ a);
-        end
-        2, 3: begin
-          burst.push_back(env.make(250, OP_ADD, SZ_D, addr, {64'd0, a}, 0, i % 5 == 3));
-          history[k][j].push_back(previous + a);
-        end
-        default: begin
-          int lane = 4 * (i % 2);
-          burst.push_back(env.make(250, OP_XOR, SZ_W, addr + 48'(lane), {96'd0, a[31:0]}));
-          history[k][j].push_back(previous ^ (64'(a[31:0]) << (32 * (i % 2))));
-        end
-      endcase
-      burst_line.push_back(k);
-      burst_word.push_back(j);
-      burst_step.push_back(history[k][j].size() - 2);
-      if (k == 0) order.push_back(j);
-    end
-
-    // the unit spends its response credits on a line of another set, and the burst finds
-    // none for hold cycles
-    if (hold > 0) begin
-      line_t spare = owned_line(8000 + (set + 32) % NUM_SETS);
-      tb_op spend[$];
-      int held_credits;
-      cfg.rsp_credit_pct = 0;
-      env.cycles(2);
-      held_credits = env.rsp_grants;
-      for (int i = 0; i < held_credits; i++) begin
-        spend.push_back(env.make(200 + i % 32, OP_ADD, SZ_D, {spare, 6'd8}, 0));
-      end
-      send_all(spend);
-      wait_all(spend, 3000);
-    end
-
-    deadline = tb_report::cycle + 2000;
-    while (env.req_credits < NUM_ENTRIES && tb_report::cycle < deadline) env.cycles(1);
-    wait_cycle(tb_report::cycle);
-    at = tb_report::cycle + 3;
-    foreach (burst[i]) issue_at(burst[i], 64'(at + i));
-    if (hold > 0) begin
-      fork
-        begin
-          wait_cycle(at + 64'(hold));
-          cfg.rsp_credit_pct = credit_pct;
-        end
-      join_none
-    end
-    wait_cycle(at + 64'(delay) - 1);
-    env.home.force_queue.push_back(lines[0]);
-    wait_cycle(at + 64'(delay));
-    if (env.home.snp_line != lines[0] || env.home.snp_start != at + 64'(delay)) begin
-      tb_report::error($sformatf(
-                       "%s: snoop of line %h offered in cycle %0d, wanted %0d",
-                       what,
-                       lines[0],
-                       env.home.snp_start,
-                       at + 64'(delay)
-                       ));
-    end
-    wait_snoop_idle();
-    latency = env.home.snp_start + env.home.last_snoop_latency - env.home.snp_accept;
-    if (count_of(env.home.line_out_count, lines[0]) != outs[0] + 1)
-      tb_report::error($sformatf("%s: snoop of line %h was no hit", what, lines[0]));
-    if (latency > 24)
-      tb_report::error($sformatf(
-                       "%s: snoop answered %0d cycles after acceptance, limit 24", what, latency));
-
-    // the prefix of the line's writes that its data shows
-    left = env.home.memory(lines[0]);
-    for (int n = 0; n <= order.size() && taken < 0; n++) begin
-      int steps[8] = '{default: 0};
-      line_data_t words;
-      for (int m = 0; m < n; m++) steps[order[m]]++;
-      foreach (steps[j]) words[64*j+:64] = history[0][j][steps[j]];
-      if (words == left) taken = n;
-    end
-    if (taken < 0)
-      tb_report::error(
-          $sformatf(
-          "%s: line %h left with %h, which no prefix of its writes gives", what, lines[0], left));
-
-    wait_all(burst, 5000);
-    foreach (burst[i]) begin
-      bit [ 63:0] old = history[burst_line[i]][burst_word[i]][burst_step[i]];
-      bit [127:0] expected = {64'd0, old};
-      if (burst[i].flit.hdr.size == SZ_W) expected = {96'd0, half_of(old, burst[i].offset / 4)};
-      if (burst[i].flit.hdr.nr) expected = '0;
-      expect_sent(burst[i], at + 64'(i), $sformatf("%s, write %0d", what, i));
-      if (burst[i].responded && (burst[i].rsp_status != ST_OK || burst[i].rsp_data != expected))
-        tb_report::error($sformatf(
-                         "%s: %s answered %0d with %h, expected OK with %h",
-                         what,
-                         burst[i].describe(),
-                         burst[i].rsp_status,
-                         burst[i].rsp_data,
-                         expected
-                         ));
-    end
-
-    // waiters of the snooped line, then those of the lines that stayed
-    foreach (waiters[i]) begin
-      int j = waiters[i].offset / 8;
-      int done = 0;
-      if (waiters[i].line != lines[0] || taken < 0) continue;
-      for (int m = 0; m < taken; m++) if (order[m] == j) done++;
-      wait_answer(waiters[i]);
-      if (waiters[i].rsp_status == ST_OK) woken++;
-      check_waiter(waiters[i], history[0][j], done, 1, what);
-    end
-    foreach (waiters[i]) begin
-      int k = int'(waiters[i].line - lines[0]) / NUM_SETS;
-      int j = waiters[i].offset / 8;
-      if (k == 0) continue;
-      if (count_of(env.home.line_out_count, lines[k]) != outs[k]) begin
-        tb_report::error($sformatf("%s: line %h left the unit before its snoop", what, lines[k]));
-        continue;
-      end
-      if (first_change(waiters[i], history[k][j], history[k][j].size() - 1) >= 0)
-        wait_answer(waiters[i]);
-      check_waiter(waiters[i], history[k][j], history[k][j].size() - 1, 0, what);
-    end
-    tb_report::info($sformatf(
-                    "%s: answered in %0d cycles, %0d of %0d writes of the line took effect before it left, %0d of %0d waiters of the line woken",
-                    what,
-                    latency,
-                    taken,
-                    order.size(),
-                    woken,
-                    16 * per_word
-                    ));
-
-    // the rest of the set goes home, answering its waiters RECHECK
-    foreach (lines[k]) env.home.force_queue.push_back(lines[k]);
-    wait_all(waiters, 5000);
-    wait_snoop_idle();
-    foreach (waiters[i]) begin
-      int k = int'(waiters[i].line - lines[0]) / NUM_SETS;
-      int j = waiters[i].offset / 8;
-      if (k != 0) check_waiter(waiters[i], history[k][j], history[k][j].size() - 1, 1, what);
-    end
-  endtask
-
-  // Snoops of a line with parked waiters while writes of the line are queued for the
-  // synchronization unit, offered 0 to 31 cycles after the first write. Every other round has
-  // two waiters per word and no response credit for the first 100 cycles of the burst.
-  task perf_snoop_waiters();
-    localparam int DELAYS = 32;
-    longint worst[2] = '{0, 0};
-    // the home leaves the lines as the unit wrote them, so that the testbench knows every word
-    cfg.agent_modify_pct = 0;
-    start();
-    for (int round = 0; round < 2 * DELAYS; round++) begin
-      int starved = round % 2;
-      longint latency;
-      snoop_waiters_round(round % NUM_SETS, round / 2, 1 + starved, 100 * starved, latency);
-      if (latency > worst[starved]) worst[starved] = latency;
-    end
-    tb_report::info(
-        $sformatf(
-        "worst snoop %0d cycles with response credits and %0d with none", worst[0], worst[1]));
-    $display("PERF perf_snoop_waiters %0d", worst[0] > worst[1] ? worst[0] : worst[1]);
     env.drain();
   endtask
 
@@ -3488,6 +3190,307 @@ class fau_tests;
     env.drain();
   endtask
 
+  function bit all_sent(tb_op ops[$]);
+    foreach (ops[i]) if (!ops[i].sent) return 0;
+    return 1;
+  endfunction
+
+  function bit [31:0] half_of(bit [63:0] value, int word);
+    return value[32*(word%2)+:32];
+  endfunction
+
+  // A waiter parked on states[0], and states[1] to states[last] are the writes of its 8-byte
+  // word that took effect before its line left, or so far if the line stayed.
+  function int first_change(tb_op o, bit [63:0] states[$], int last);
+    int word = o.offset / 4;
+    for (int h = 1; h <= last; h++) begin
+      if (half_of(states[h], word) != half_of(states[0], word)) return h;
+    end
+    return -1;
+  endfunction
+
+  function void check_waiter(tb_op o, bit [63:0] states[$], int last, bit line_left, string what);
+    int word = o.offset / 4;
+    int first = first_change(o, states, last);
+    bit found = 0;
+    if (first < 0) begin
+      if (line_left ? (!o.responded || o.rsp_status != ST_RECHECK) : o.responded)
+        tb_report::error($sformatf(
+                         "%s: %s answered %0d with %h, but no write changed its word",
+                         what,
+                         o.describe(),
+                         o.responded ? o.rsp_status : -1,
+                         o.rsp_data
+                         ));
+      return;
+    end
+    for (int h = first; h <= last; h++) found |= o.rsp_data == {96'd0, half_of(states[h], word)};
+    if (!o.responded || o.rsp_status != ST_OK || !found) begin
+      bit [31:0] changed = half_of(states[first], word);
+      tb_report::error($sformatf(
+                       "%s: %s answered %0d with %h, but write %0d of its 8-byte word changed it to %h before the line left",
+                       what,
+                       o.describe(),
+                       o.responded ? o.rsp_status : -1,
+                       o.rsp_data,
+                       first,
+                       changed
+                       ));
+    end
+  endfunction
+
+  // The snooped line, index 0 of the set, has per_word waiters on each of its 4-byte words
+  // and the other seven lines one on each. A burst of writes, two in three to the snooped
+  // line, is accepted one per cycle from cycle at, and the snoop is offered in cycle
+  // at + delay. The testbench knows every word after every write, so the line's data at the
+  // snoop tells how many of its writes took effect before it left.
+  task snoop_waiters_round(int set, int delay, int per_word, int hold, output longint latency);
+    localparam int BURST = 24;
+    line_t lines[8];
+    bit [63:0] history[8][8][$];
+    int outs[8];
+    tb_op setup[$];
+    tb_op waiters[$];
+    tb_op burst[$];
+    int burst_line[$];
+    int burst_word[$];
+    int burst_step[$];
+    int order[$];
+    int taken = -1;
+    line_data_t left;
+    longint at;
+    longint deadline;
+    int woken = 0;
+    int unsigned credit_pct = cfg.rsp_credit_pct;
+    tb_op probe;
+    string what = $sformatf("set %0d, %0d per word", set, per_word);
+
+    if (hold > 0) what = {what, ", no response credit"};
+    what = $sformatf("%s, snoop %0d cycles after the first write", what, delay);
+    latency = -1;
+    foreach (lines[k]) lines[k] = set_line(set, k);
+
+    // known words, then the waiters behind them
+    foreach (lines[k]) begin
+      for (int j = 0; j < 8; j++) begin
+        bit [47:0] addr = {lines[k], 6'(8 * j)};
+        history[k][j].push_back(rand64());
+        setup.push_back(env.make(k, OP_SWAP, SZ_D, addr, {64'd0, history[k][j][0]}));
+      end
+    end
+    send_all(setup);
+    wait_all(setup, 5000);
+    foreach (lines[k]) begin
+      for (int w = 0; w < 16; w++) begin
+        bit [ 47:0] addr = {lines[k], 6'(4 * w)};
+        bit [127:0] value = {96'd0, half_of(history[k][w/2][0], w)};
+        repeat (k == 0 ? per_word : 1) begin
+          waiters.push_back(env.make(16 + waiters.size() % 128, OP_WAITNE, SZ_W, addr, value));
+        end
+      end
+    end
+    send_all(waiters);
+    deadline = tb_report::cycle + 2000;
+    while (!all_sent(waiters) && tb_report::cycle < deadline) env.cycles(1);
+    // every waiter of the line has read its word once the probe behind them is answered
+    probe = env.make(15, OP_ADD, SZ_D, {lines[0], 6'd0}, 0);
+    env.issue(probe);
+    wait_answer(probe);
+    if (probe.rsp_data != {64'd0, history[0][0][0]})
+      tb_report::error(
+          $sformatf("%s: probe answered %h, expected %h", what, probe.rsp_data, history[0][0][0]));
+    foreach (waiters[i]) begin
+      if (waiters[i].responded)
+        tb_report::error($sformatf(
+                         "%s: %s answered %0d before any write",
+                         what,
+                         waiters[i].describe(),
+                         waiters[i].rsp_status
+                         ));
+    end
+    foreach (lines[k]) begin
+      wait_held(lines[k]);
+      outs[k] = count_of(env.home.line_out_count, lines[k]);
+    end
+
+    // SWAP, XOR and ADD change both halves of their 8-byte word, XOR.W one
+    for (int i = 0; i < BURST; i++) begin
+      int k = (i % 3 == 2) ? 1 + (i / 3) % 7 : 0;
+      int j = (i % 3 == 2) ? (set + i / 3) % 8 : (i - i / 3) % 8;
+      bit [47:0] addr = {lines[k], 6'(8 * j)};
+      bit [63:0] a = {32'($urandom_range(1000, 1)), $urandom() | 32'd1};
+      bit [63:0] previous = history[k][j][$];
+      case (i % 5)
+        0: begin
+          burst.push_back(env.make(250, OP_SWAP, SZ_D, addr, {64'd0, previous ^ a}));
+          history[k][j].push_back(previous ^ a);
+        end
+        1: begin
+          burst.push_back(env.make(250, OP_XOR, SZ_D, addr, {64'd0, a}, 0, 1));
+          history[k][j].push_back(previous ^ a);
+        end
+        2, 3: begin
+          burst.push_back(env.make(250, OP_ADD, SZ_D, addr, {64'd0, a}, 0, i % 5 == 3));
+          history[k][j].push_back(previous + a);
+        end
+        default: begin
+          int lane = 4 * (i % 2);
+          burst.push_back(env.make(250, OP_XOR, SZ_W, addr + 48'(lane), {96'd0, a[31:0]}));
+          history[k][j].push_back(previous ^ (64'(a[31:0]) << (32 * (i % 2))));
+        end
+      endcase
+      burst_line.push_back(k);
+      burst_word.push_back(j);
+      burst_step.push_back(history[k][j].size() - 2);
+      if (k == 0) order.push_back(j);
+    end
+
+    // the unit spends its response credits on a line of another set, and the burst finds
+    // none for hold cycles
+    if (hold > 0) begin
+      line_t spare = owned_line(8000 + (set + 32) % NUM_SETS);
+      tb_op spend[$];
+      int held_credits;
+      cfg.rsp_credit_pct = 0;
+      env.cycles(2);
+      held_credits = env.rsp_grants;
+      for (int i = 0; i < held_credits; i++) begin
+        spend.push_back(env.make(200 + i % 32, OP_ADD, SZ_D, {spare, 6'd8}, 0));
+      end
+      send_all(spend);
+      wait_all(spend, 3000);
+    end
+
+    deadline = tb_report::cycle + 2000;
+    while (env.req_credits < NUM_ENTRIES && tb_report::cycle < deadline) env.cycles(1);
+    wait_cycle(tb_report::cycle);
+    at = tb_report::cycle + 3;
+    foreach (burst[i]) issue_at(burst[i], 64'(at + i));
+    if (hold > 0) begin
+      fork
+        begin
+          wait_cycle(at + 64'(hold));
+          cfg.rsp_credit_pct = credit_pct;
+        end
+      join_none
+    end
+    wait_cycle(at + 64'(delay) - 1);
+    env.home.force_queue.push_back(lines[0]);
+    wait_cycle(at + 64'(delay));
+    if (env.home.snp_line != lines[0] || env.home.snp_start != at + 64'(delay)) begin
+      tb_report::error($sformatf(
+                       "%s: snoop of line %h offered in cycle %0d, wanted %0d",
+                       what,
+                       lines[0],
+                       env.home.snp_start,
+                       at + 64'(delay)
+                       ));
+    end
+    wait_snoop_idle();
+    latency = env.home.snp_start + env.home.last_snoop_latency - env.home.snp_accept;
+    if (count_of(env.home.line_out_count, lines[0]) != outs[0] + 1)
+      tb_report::error($sformatf("%s: snoop of line %h was no hit", what, lines[0]));
+    if (latency > 24)
+      tb_report::error($sformatf(
+                       "%s: snoop answered %0d cycles after acceptance, limit 24", what, latency));
+
+    // the prefix of the line's writes that its data shows
+    left = env.home.memory(lines[0]);
+    for (int n = 0; n <= order.size() && taken < 0; n++) begin
+      int steps[8] = '{default: 0};
+      line_data_t words;
+      for (int m = 0; m < n; m++) steps[order[m]]++;
+      foreach (steps[j]) words[64*j+:64] = history[0][j][steps[j]];
+      if (words == left) taken = n;
+    end
+    if (taken < 0)
+      tb_report::error(
+          $sformatf(
+          "%s: line %h left with %h, which no prefix of its writes gives", what, lines[0], left));
+
+    wait_all(burst, 5000);
+    foreach (burst[i]) begin
+      bit [ 63:0] old = history[burst_line[i]][burst_word[i]][burst_step[i]];
+      bit [127:0] expected = {64'd0, old};
+      if (burst[i].flit.hdr.size == SZ_W) expected = {96'd0, half_of(old, burst[i].offset / 4)};
+      if (burst[i].flit.hdr.nr) expected = '0;
+      expect_sent(burst[i], at + 64'(i), $sformatf("%s, write %0d", what, i));
+      if (burst[i].responded && (burst[i].rsp_status != ST_OK || burst[i].rsp_data != expected))
+        tb_report::error($sformatf(
+                         "%s: %s answered %0d with %h, expected OK with %h",
+                         what,
+                         burst[i].describe(),
+                         burst[i].rsp_status,
+                         burst[i].rsp_data,
+                         expected
+                         ));
+    end
+
+    // waiters of the snooped line, then those of the lines that stayed
+    foreach (waiters[i]) begin
+      int j = waiters[i].offset / 8;
+      int done = 0;
+      if (waiters[i].line != lines[0] || taken < 0) continue;
+      for (int m = 0; m < taken; m++) if (order[m] == j) done++;
+      wait_answer(waiters[i]);
+      if (waiters[i].rsp_status == ST_OK) woken++;
+      check_waiter(waiters[i], history[0][j], done, 1, what);
+    end
+    foreach (waiters[i]) begin
+      int k = int'(waiters[i].line - lines[0]) / NUM_SETS;
+      int j = waiters[i].offset / 8;
+      if (k == 0) continue;
+      if (count_of(env.home.line_out_count, lines[k]) != outs[k]) begin
+        tb_report::error($sformatf("%s: line %h left the unit before its snoop", what, lines[k]));
+        continue;
+      end
+      if (first_change(waiters[i], history[k][j], history[k][j].size() - 1) >= 0)
+        wait_answer(waiters[i]);
+      check_waiter(waiters[i], history[k][j], history[k][j].size() - 1, 0, what);
+    end
+    tb_report::info($sformatf(
+                    "%s: answered in %0d cycles, %0d of %0d writes of the line took effect before it left, %0d of %0d waiters of the line woken",
+                    what,
+                    latency,
+                    taken,
+                    order.size(),
+                    woken,
+                    16 * per_word
+                    ));
+
+    // the rest of the set goes home, answering its waiters RECHECK
+    foreach (lines[k]) env.home.force_queue.push_back(lines[k]);
+    wait_all(waiters, 5000);
+    wait_snoop_idle();
+    foreach (waiters[i]) begin
+      int k = int'(waiters[i].line - lines[0]) / NUM_SETS;
+      int j = waiters[i].offset / 8;
+      if (k != 0) check_waiter(waiters[i], history[k][j], history[k][j].size() - 1, 1, what);
+    end
+  endtask
+
+  // Snoops of a line with parked waiters while writes of the line are queued for the
+  // synchronization unit, offered 0 to 31 cycles after the first write. Every other round has
+  // two waiters per word and no response credit for the first 100 cycles of the burst.
+  task perf_snoop_waiters();
+    localparam int DELAYS = 32;
+    longint worst[2] = '{0, 0};
+    // the home leaves the lines as the unit wrote them, so that the testbench knows every word
+    cfg.agent_modify_pct = 0;
+    start();
+    for (int round = 0; round < 2 * DELAYS; round++) begin
+      int starved = round % 2;
+      longint latency;
+      snoop_waiters_round(round % NUM_SETS, round / 2, 1 + starved, 100 * starved, latency);
+      if (latency > worst[starved]) worst[starved] = latency;
+    end
+    tb_report::info(
+        $sformatf(
+        "worst snoop %0d cycles with response credits and %0d with none", worst[0], worst[1]));
+    $display("PERF perf_snoop_waiters %0d", worst[0] > worst[1] ? worst[0] : worst[1]);
+    env.drain();
+  endtask
+
   task run(string name);
     case (name)
       "directed_amoadd":           directed_amoadd();
@@ -3546,8 +3549,8 @@ class fau_tests;
       "log_fill_tracker_tag":      log_fill_tracker_tag();
       "stray_fill_outstanding":    stray_fill_outstanding();
       "waitne_nr_adds":            waitne_nr_adds();
-      "perf_snoop_waiters":        perf_snoop_waiters();
       "snoop_no_credit_waiters":   snoop_no_credit_waiters();
+      "perf_snoop_waiters":        perf_snoop_waiters();
       default:                     tb_report::error($sformatf("unknown test %s", name));
     endcase
   endtask
