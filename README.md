@@ -101,19 +101,13 @@ make lint elab coverage mutants formal reduced
 ```
 
 `.ci/run` must finish within two hours on a machine with two cores, so its
-CPU time (user plus system) must stay under about 180 core-minutes. A run of
-`.ci/run` in a clean clone with an empty `HOME` on 2026-12-21, under
-`/usr/bin/time` on an eight-core machine that was also running one layout run
-and one synthesis, took 119.7 core-minutes of CPU time (6,647.9 s user,
-531.3 s system) and 39 minutes 19 seconds of wall time: `coverage` 11 minutes,
-`mutants` 22, `formal` 2, `reduced` 3, and `lint` with `elab` about 2. It
-passed. The run before the changes described above took 173.5 core-minutes.
-After this run only the Murphi model `fau_home_pipe`, the documents and one
-line of `dv/mutants/run.sh`, which creates a test's log before watching it,
-were changed. On two cores the run is estimated at about 65 minutes, which
-has not been measured. This release adds 21 list lines, and
-its `make coverage` took 1,254 s of wall time on eight cores beside three
-layout runs and a synthesis; its CPU time was not measured.
+CPU time (user plus system) must stay under about 180 core-minutes. The run
+of `.ci/run` on this release in a clean clone with an empty `HOME`, under
+`/usr/bin/time` on an eight-core machine that was also running layout runs
+and two syntheses, took 97.1 core-minutes of CPU time (5,415.6 s user,
+410.3 s system) and 49 minutes 49 seconds of wall time: `coverage` 19
+minutes, `mutants` 21, `formal` 1, `reduced` 7. It passed. On two cores it
+is estimated at about 55 minutes, which has not been measured.
 
 The changes were first measured on their own parts, on the same machine while
 other jobs kept its load average between 25 and 40, so every figure in the
@@ -170,39 +164,23 @@ the requirements.
 | snoop next to a hot row in one of its banks, worst of 12 snoops, cycles to the last answer beat | at most 24 | 17 and 16 (seeds 291 and 296) | `make test` (hot_row_bank) |
 | snoop to a line with parked waiters while writes of its set are in flight, worst of 64 snoops, cycles from acceptance to the last answer beat | at most 24 | 17 on both seeds (461 and 462), with and without response credits | `make test` (perf_snoop_waiters) |
 | store snoop read, `sched_store_snoop` to the first answer beat offered, slowest of the store unit test's listed seeds | at most 12, the store's share of the 24 | 11 shipped, 10 reduced | `make test`, `make reduced` (store unit test) |
-| top-level and unit tests, shipped build | all pass | 108 passed, 0 failed (`top.list` 91, scheduler 1, store 11, sync 5) | `make coverage`, which runs the lists of `make test` |
-| unit tests and short top-level lists of both blocks, reduced build | all pass | 63 passed, 0 failed, before the removal of the recheck path and the loss order (see below) | `make reduced` |
-| SymbiYosys proofs, reduced build | all pass | not run whole on this release, see below | `make formal` |
-| planted faults | at most two waived | not run whole on this release, see below | `make mutants` |
-| RTL line coverage | at least 90% | 99.2% (479 of 483) | `make coverage` |
-| RTL branch coverage | at least 90% | 99.4% (984 of 990) | `make coverage` |
-| cover points of the test plan | every point reached or excluded with a reason | every point reached, 31 excluded | `make coverage` |
-| protocol model `fau_home` | no violation | not run on this release; 412,115 states, no error on the last, and the model was not changed | `make model` |
-| pipeline model `fau_pipe` | no violation | not run on this release; 677,724 states, no error on the last, and the model was not changed | `make model` |
-| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | not run to the end on this release; +257.0 ps (438,778 cells, 29 macros) on the last release's RTL | `make synth` |
-| gate-level netlist, reduced size, `directed_amoadd` seed 1 and `rand_amoadd_few_lines` seed 11 | pass | not run on this release, both passed on the RTL before the scheduler, store and agent changes of the last three releases | `make gates` |
-| gate-level netlist from unknown state, control outputs after reset | known on every cycle | not run on this release; known on every cycle, `fau_ready` set, on the last release's netlist | `make gates` |
+| top-level and unit tests, shipped build | all pass | 119 passed, 0 failed (`top.list` 98, scheduler 1, store 11, sync 9) | `make coverage`, which runs the lists of `make test` |
+| unit tests and short top-level lists of both blocks, reduced build | all pass | 69 passed, 0 failed | `make reduced` |
+| SymbiYosys proofs, reduced build | all pass | all passed | `make formal` |
+| planted faults | at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
+| RTL line coverage | at least 90% | 99.2% (481 of 485) | `make coverage` |
+| RTL branch coverage | at least 90% | 99.5% (977 of 982) | `make coverage` |
+| cover points of the test plan | every point reached or excluded with a reason | the check passed | `make coverage` |
+| protocol model `fau_home` | no violation | 412,115 states, no error | `make model` |
+| pipeline model `fau_pipe` | no violation | 677,724 states, no error | `make model` |
+| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | +253.0 ps (436,595 cells, 29 macros) | `make synth` |
+| gate-level netlist, reduced size, `directed_amoadd` seed 1 and `rand_amoadd_few_lines` seed 11 | pass | not run on this release: the reduced netlist was synthesized, and the Verilator build of it stopped once on a testbench error since mended and was then killed when the machine ran out of memory | `make gates` |
+| gate-level netlist from unknown state, control outputs after reset | known on every cycle | not run on this release | `make gates` |
 
-The test, coverage and cover point figures are from `make coverage` in a
-run of `.ci/run` in a clean clone of this release, with an empty `HOME`.
-That run was still in `make mutants` when the release was made, after every
-equivalence proof of both tables had passed, so the planted faults, the
-proofs and the reduced build have no figures of this release. The sync unit
-test `loss_behind_write` was added after that run, and so was the top-level
-test `perf_snoop_waiters`, whose figure is from its two lines of `top.list`
-run on their own on the build of `make test`. An earlier run of
-`.ci/run` on this release's RTL before its last two changes failed
-`producer_consumer` seed 146, where a waiter was answered RECHECK although a
-write accepted after it had changed its word before the line left, and
-counted two excluded cover points in the power-up state. The
-synchronization unit's losses now wait for the writes of their location
-queued before them, and the cover modules count nothing before the first
-reset. `make reduced` passed (63 passed, 0 failed) on this release's RTL
-before the removal of the recheck path and the loss order. The scheduler and
-store proofs, the two proofs that connect ingress, and the planted faults of
-the scheduler and store unit testbenches were run on the changed units and
-passed or were killed. `make model` was not run, and none of the four models
-was changed. `make synth` was started on this release's RTL before the loss order and was still mapping when the release was made. `make gates` was not run on this release.
+The test, coverage, planted-fault, proof and reduced-build figures of both
+blocks are from one run of `.ci/run` in a clean clone of this release's RTL
+and tests, with an empty `HOME`. After that run only the README changed.
+`make model` and `make synth` were run on this release's RTL.
 
 ## Layout runs
 
@@ -239,17 +217,16 @@ timed:
 |-----|------:|-------:|----------------:|------------:|---------:|--------:|------------:|-----------:|---------:|--------:|------------:|-----------:|----:|---------:|-------|
 | `fau_agent` | 11,790 | 2 | 4,932 | 43.5% | +431.4 | +18.4 | +994.2 | +38.0 | +681.1 | +0.9 | +1,094.7 | +35.3 | 0 | 0 | yes |
 | `fau_ingress` | 13,492 | 9 | 8,935 | 42.8% | +131.0 | +72.0 | +953.6 | +105.2 | +357.8 | +7.4 | +1,065.2 | +76.6 | 0 | 0 | yes |
+| `fau_alu` | 10,498 | 0 | 3,668 | 42.4% | +147.4 | +29.4 | +1,156.8 | +29.4 | +230.2 | +15.0 | +1,179.9 | +31.7 | 0 | 0 | yes |
+| `fau_sched` | 12,595 | 0 | 3,965 | 41.3% | +202.8 | +23.4 | +804.9 | +23.4 | +365.9 | +16.0 | +1,000.9 | +29.6 | 0 | 0 | yes |
+| `fau_regs` | 20,834 | 0 | 5,926 | 44.4% | +278.2 | +17.6 | +641.5 | +17.6 | +649.3 | +17.4 | +917.8 | +25.9 | 0 | 0 | yes |
+| `fau_sync` | 26,163 | 2 | 13,360 | 40.6% | +369.8 | +44.3 | +864.2 | +44.3 | +797.1 | +18.4 | +1,017.8 | +44.3 | 0 | 0 | yes |
 
-The other runs of this release did not finish before it was made, and none
-of the older runs below timed the reset:
-
-| run | how far it got | figures |
-|-----|----------------|---------|
-| `fau_alu` | detailed routing, unfinished when the release was made | after global routing no setup or hold violation, worst setup slack +146.9 ps |
-| `fau_regs` | global routing, unfinished when the release was made | |
-| `fau_sched` | global routing, stopped to free the machine for the release's tests | after clock tree synthesis no setup violation, worst setup slack +200.6 ps |
-| `fau_sync` | not started, queued behind `fau_alu` | |
-| the store's five runs and `fau_egress` | not started on this release | |
+The `fau_sync` run above is its second attempt on this RTL; the detailed
+router of the first was killed when the machine ran out of memory, and the
+second resumed from the first one's global routing. The runs of the store's
+five submodules and of `fau_egress` were not started on this release, and
+none of the older runs below timed the reset.
 
 Runs of `make pnr` made before this release, under the port budgets of the
 current constraints but with the false path from `rst_n` in every run, so
@@ -321,9 +298,9 @@ because neither is scaled by `FAU_REDUCED`.
 No known issue corrupts data, hangs the block or leaves out a feature of the
 requirements.
 
-- Six connections between units miss the default split of 1,200 ps on each
+- Five connections between units miss the default split of 1,200 ps on each
   side in `make synth`: scheduler to tags, tags to partial sums, ALU to tags,
-  banks to scheduler, sync to scheduler and scheduler to ingress. Their
+  banks to scheduler and scheduler to ingress. Their
   largest parts lie on different ports or on paths through a third unit, so
   their ports now carry splits of their own that add up to the period with
   100 ps of wire per crossing (`doc/physical.rst`, Constraints and Paths
@@ -351,20 +328,11 @@ requirements.
   the current constraints are clean on this RTL, and no other module run has
   been made on it, so the new splits of the scheduler, the tags, the partial
   sums and the outbound path have not been checked in a layout run.
-- `make pnr` is not clean on every module. Since this release every run
-  times the reset of its flops, and of the twelve runs only `fau_agent` and
-  `fau_ingress` have been laid out to the end on this release's RTL and
-  constraints, both clean (Layout runs). This release changed the RTL of
-  ingress, the register file, the scheduler, the ALU, the synchronization
-  unit and the agent, and the runs of the register file, the ALU, the
-  synchronization unit and the scheduler were started and had not finished
-  when it was made. Every other run
-  predates both the reset timing and this release's RTL. Before this
-  release, `fau_ingress`, `fau_regs`, `fau_agent`, `fau_sync` and `fau_alu`
-  had been laid out to the end under the current port budgets, all clean,
-  and the runs of the store and the scheduler were made before the RTL
-  changes of the last release for the connections between units. These
-  runs were made:
+- `make pnr` is not clean on every module. Every run times the reset of its
+  flops. On this release's RTL and constraints `fau_agent`, `fau_ingress`,
+  `fau_alu`, `fau_sched`, `fau_regs` and `fau_sync` are clean (Layout runs),
+  and the store's five runs and `fau_egress` were not made. Before this
+  release these runs were made:
   - `fau_store_banks`: the first attempt stopped in floorplanning, because
     the power grid left an M2 channel above a macro unconnected with 2 um
     halos (PDN-0179). The second was stopped in clock tree synthesis when the
@@ -394,13 +362,16 @@ requirements.
     killed when the machine ran out of memory. Its best figures are those
     after global routing, with no setup or hold violation (worst setup slack
     +431.0 ps, worst hold slack +20.0 ps).
-- `perf_snoop_waiters` finds no serialization of a line's responses in a
-  local variant with eight waiters per word (seed 463, a snoop 23 cycles
-  after the first write of its set), run on the RTL before the loss port
-  was made independent of the wait table. Whether the line model or the
-  design is wrong was not determined, and the variant was not run on the
-  current RTL. The line model also exceeds its 8,192 candidate orders with
-  four or more waiters per word, so the listed test keeps at most two.
+- The line model of the scoreboard reports no serialization of a line's
+  responses in a variant of `perf_snoop_waiters` with eight waiters per
+  word (seeds 461 to 468 on this RTL), which is not in any list. A separate
+  check of the dumped responses against the acceptance order found a legal
+  serialization for every such line, so the model is wrong there: it keeps
+  candidate orders with waiters it can no longer place until it exceeds its
+  8,192 candidates, and it counts every waiter answered after the snoop
+  toward its 64 late placements. A corrected model passed `top.list` and the
+  variant but was not run through the planted faults and is not in this
+  release. The listed test keeps at most two waiters per word.
 - The scoreboard's check that a waiter whose word was changed is not
   answered RECHECK or TIMEOUT uses a non-returning operation only when the
   operation changes a word that holds A whatever the bytes outside the word
@@ -409,10 +380,9 @@ requirements.
   runs of `top.list` no waiter answered RECHECK or TIMEOUT is still open to a
   later non-returning operation on its word when that operation is answered,
   so these runs pass without exercising that part of the check.
-- The two gate-level tests of `make gates` in Verilator (`directed_amoadd`
-  and `rand_amoadd_few_lines`) were not run on the netlist of this release.
-  The build was stopped after 9 of its 128 files to keep memory free for
-  other work. The run from unknown state in Icarus passed on this netlist.
+- `make gates` was not run to the end on this release. Its reduced-size
+  netlist was synthesized, and the Verilator build of the netlist was killed
+  when the machine ran out of memory beside layout runs.
 - The three largest units are big for their job: the scheduler has 103,688
   cells, the store 161,978 and the synchronization unit 92,405 (`make synth`,
   before placement), mostly wide multiplexers over the 64 line-table entries,
@@ -513,15 +483,15 @@ entry per line and arrival order (`dv/formal/fau_home_*`, described in
 | first fill beat of a request for an unheld line, idle home, cycles after acceptance | at most 52 (memory 40 plus 12) | 52, and 52 with the FAU as requester | `make test` (perf_first_fill, plug_idle_fill_latency) |
 | 64 agents asking for ownership of one line | served in arrival order | in arrival order, 38.9 cycles per grant | `make test` (one_line_64_agents) |
 | FAU random lines through the home, ops per cycle | at least 0.45 | 0.466 to 0.472 on seeds 1 to 16 (mean 0.468), of which seeds 1 to 5, 13 and 14 are in `dv/tests/cases/home_fau.list` | `make test-home` (plug_perf_random_lines), seeds 1 to 16 on the plugged testbench of `make test` |
-| home node tests | all pass | 134 passed, 0 failed (16 snoop filter unit, 99 top-level, 19 with the FAU plugged in) | `make coverage`, which runs the lists of `make test-home` |
-| RTL line coverage | at least 90% | 99.2% (392 of 395), the FAU-plugged testbench included | `make coverage` |
-| RTL branch coverage | at least 90% | 99.7% (776 of 778) | `make coverage` |
-| cover points of the test plan | every point reached or excluded with a reason | 66 of 66 reached | `make coverage` |
-| SymbiYosys proofs, reduced build | all pass | not run on this release; 7 passed, 0 failed (5 unbounded, 2 bounded) on the last | `make formal` |
-| message model `fau_home_node` | no violation | not run on this release; 443,682 states, no error on the last, and the model was not changed | `make model` |
-| pipeline model `fau_home_pipe` | no violation | not run on this release; 734,042 states, no error on the last, and the model was not changed | `make model` |
-| planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | not run whole on this release; the six equivalence proofs (M08, M12, M14, M20, M31, M33) passed | `make mutants` |
-| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | not run on this release; -283.5 ps (641,337 cells, 72 macros, total -37,205.7 ps) on the last (missed, see Known issues) | `make synth-home` |
+| home node tests | all pass | 136 passed, 0 failed (16 snoop filter unit, 101 top-level, 19 with the FAU plugged in) | `make coverage`, which runs the lists of `make test-home` |
+| RTL line coverage | at least 90% | 99.2% (397 of 400), the FAU-plugged testbench included | `make coverage` |
+| RTL branch coverage | at least 90% | 99.7% (780 of 782) | `make coverage` |
+| cover points of the test plan | every point reached or excluded with a reason | the check passed | `make coverage` |
+| SymbiYosys proofs, reduced build | all pass | all passed | `make formal` |
+| message model `fau_home_node` | no violation | 443,682 states, no error | `make model` |
+| pipeline model `fau_home_pipe` | no violation | 734,042 states, no error | `make model` |
+| planted faults of `dv/mutants/home_mutants.tsv` | every row killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent, none waived | `make mutants` |
+| setup slack before placement, slow corner, 2.5 ns clock | at least 0 | -164.1 ps (635,028 cells, 72 macros, total -17,735.4 ps), missed, see Known issues | `make synth-home` |
 
 Cells per unit before placement, from the last run of `make synth-home` before this release, at
 the shipped size. Macros count as cells.
@@ -584,13 +554,16 @@ reset timed as for the FAU and the same meaning of clean:
 |-----|------:|-------:|----------------:|------------:|---------:|--------:|------------:|-----------:|---------:|--------:|------------:|-----------:|----:|---------:|-------|
 | `fau_home_regs` | 6,277 | 0 | 1,923 | 41.7% | +115.3 | +41.9 | +888.4 | +41.9 | +158.6 | +15.6 | +1,042.8 | +37.9 | 0 | 0 | yes |
 | `fau_home_mem` | 16,248 | 0 | 5,679 | 42.1% | +221.8 | +20.0 | +979.8 | +20.0 | +336.9 | +15.6 | +1,064.9 | +29.5 | 0 | 0 | yes |
+| `fau_home_ingress` | 13,961 | 0 | 4,308 | 42.7% | +6.0 | +22.4 | +845.1 | +22.4 | +219.8 | +17.2 | +1,024.3 | +28.3 | 0 | 0 | yes |
+| `fau_home_data` | 14,838 | 8 | 9,213 | 42.6% | +10.8 | +34.9 | +903.6 | +43.0 | +168.8 | -2.1 | +1,062.0 | +32.9 | 0 | 0 | no (BC hold, total -7.2 ps) |
 
-The snoop engine's run on this release's RTL (its second attempt) reached
-detailed routing. After global routing it had no setup or hold violation,
-with +101.6 ps of worst setup slack, and its detailed router was killed at
-50% of its first pass when the machine ran out of memory, at 10.0 GB of its
-own beside other runs. The memory interface's run above is its second
-attempt, after the first was killed the same way.
+The data path's run misses hold at BC by 2.1 ps on the write buffer
+macros' data pins after detailed routing. Its run now repairs hold with
+30 ps of margin (`syn/home_config.mk`), and that second attempt was not made.
+The snoop engine's run on this release's RTL, with its per-agent target
+pointers, was in detailed routing when the release was made, and the snoop
+filter's run was not started. Its earlier attempts on the channel-hold RTL
+reached detailed routing with +101.6 ps after global routing.
 
 Runs of `make pnr-home` made before this release, without reset timing and
 on the RTL before this release's repairs:
@@ -611,7 +584,9 @@ on the RTL before this release's repairs:
   `make synth-home` at the shipped size gave -492.8 ps of worst setup slack
   (635,664 cells) on the RTL before the line table's write-back header change,
   -228.9 ps (635,066 cells, total -23,735.0 ps) after it, and -283.5 ps
-  (641,337 cells, total -37,205.7 ps) on the RTL of this release, with the
+  (641,337 cells, total -37,205.7 ps) on the RTL before this release's snoop
+  engine changes and -164.1 ps (635,028 cells, total -17,735.4 ps) on this
+  release, with the
   snoop filter's update queue and the snoop engine's lost check change. In
   the first, the worst path ran from the
   line table's write-back header stage (`wb1_q`, fan-out 201) through the OR
@@ -667,9 +642,9 @@ on the RTL before this release's repairs:
   and 7) and do not reach a full line table. The order among several waiters
   of one set, the snoop engine, the data path, ingress and the register file
   have no proof.
-- Of the home node's layout runs, only those of the register file and the
-  memory interface have been laid out to the end on this release's RTL and
-  constraints, with the reset timed, and both are clean. The snoop engine's
+- Of the home node's layout runs, those of the register file, the memory
+  interface and ingress are clean on this release's RTL and constraints, with
+  the reset timed, and the data path misses hold at BC by 2.1 ps. The snoop engine's
   second attempt, on its new channel hold, had no setup or hold violation
   after global routing (+101.6 ps) and its detailed router was killed when
   the machine ran out of memory. The data path's clean run and every other
@@ -688,7 +663,7 @@ on the RTL before this release's repairs:
   `make synth-home REDUCED=1`) is over the size of a run. It can be laid out
   in submodule runs once its own logic is a module, its inner connections
   have budgets and its outbound part gets a core that holds 8,682 port bits
-  (`doc/physical.rst`). `make synth-home` was not run on this release's RTL.
+  (`doc/physical.rst`).
   The snoop engine alone at the reduced size, synthesized by the flow's own
   make, gave +340.3 ps of worst setup slack before placement, with the path
   from `agent_home_snp_ready` to the take flop at +933 ps.
