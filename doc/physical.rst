@@ -317,7 +317,7 @@ request ready (378 ps in the scheduler), which the default input delay of
 1300 ps and the ready's 1800 ps leave room for.
 Since the last figures the scheduler's part of the lookup grew from 1687 to
 1761 ps, and the request ready is now the worst path from the scheduler to
-ingress. The worst setup slack of the block is +257.0 ps, inside
+ingress. The worst setup slack of the block is +253.0 ps, inside
 the scheduler.
 
 Five more kinds of path pass a unit in the same cycle and had no budget for
