@@ -221,12 +221,15 @@ timed:
 | `fau_sched` | 12,595 | 0 | 3,965 | 41.3% | +202.8 | +23.4 | +804.9 | +23.4 | +365.9 | +16.0 | +1,000.9 | +29.6 | 0 | 0 | yes |
 | `fau_regs` | 20,834 | 0 | 5,926 | 44.4% | +278.2 | +17.6 | +641.5 | +17.6 | +649.3 | +17.4 | +917.8 | +25.9 | 0 | 0 | yes |
 | `fau_sync` | 26,163 | 2 | 13,360 | 40.6% | +369.8 | +44.3 | +864.2 | +44.3 | +797.1 | +18.4 | +1,017.8 | +44.3 | 0 | 0 | yes |
+| `fau_store_fill` | 7,439 | 0 | 2,159 | 45.2% | +106.7 | +49.6 | +1,102.5 | +49.6 | +210.3 | +26.8 | +1,158.9 | +41.3 | 0 | 0 | yes |
+| `fau_store_tags` | 11,309 | 8 | 7,900 | 41.6% | +11.8 | +36.2 | +735.7 | +36.2 | +160.2 | +11.8 | +965.5 | +35.6 | 0 | 0 | yes |
 
 The `fau_sync` run above is its second attempt on this RTL; the detailed
 router of the first was killed when the machine ran out of memory, and the
-second resumed from the first one's global routing. The runs of the store's
-five submodules and of `fau_egress` were not started on this release, and
-none of the older runs below timed the reset.
+second resumed from the first one's global routing. Of the store's five
+submodules, the fill and tags runs are clean; the runs of the partial sums,
+the banks, the outbound path and `fau_egress` had not finished when this
+release was made, and none of the older runs below timed the reset.
 
 Runs of `make pnr` made before this release, under the port budgets of the
 current constraints but with the false path from `rst_n` in every run, so
@@ -331,7 +334,9 @@ requirements.
 - `make pnr` is not clean on every module. Every run times the reset of its
   flops. On this release's RTL and constraints `fau_agent`, `fau_ingress`,
   `fau_alu`, `fau_sched`, `fau_regs` and `fau_sync` are clean (Layout runs),
-  and the store's five runs and `fau_egress` were not made. Before this
+  and so are `fau_store_fill` and `fau_store_tags`; the runs of
+  `fau_store_partial`, `fau_store_banks`, `fau_store_out` and `fau_egress`
+  had not finished when this release was made. Before this
   release these runs were made:
   - `fau_store_banks`: the first attempt stopped in floorplanning, because
     the power grid left an M2 channel above a macro unconnected with 2 um
@@ -555,11 +560,12 @@ reset timed as for the FAU and the same meaning of clean:
 | `fau_home_regs` | 6,277 | 0 | 1,923 | 41.7% | +115.3 | +41.9 | +888.4 | +41.9 | +158.6 | +15.6 | +1,042.8 | +37.9 | 0 | 0 | yes |
 | `fau_home_mem` | 16,248 | 0 | 5,679 | 42.1% | +221.8 | +20.0 | +979.8 | +20.0 | +336.9 | +15.6 | +1,064.9 | +29.5 | 0 | 0 | yes |
 | `fau_home_ingress` | 13,961 | 0 | 4,308 | 42.7% | +6.0 | +22.4 | +845.1 | +22.4 | +219.8 | +17.2 | +1,024.3 | +28.3 | 0 | 0 | yes |
-| `fau_home_data` | 14,838 | 8 | 9,213 | 42.6% | +10.8 | +34.9 | +903.6 | +43.0 | +168.8 | -2.1 | +1,062.0 | +32.9 | 0 | 0 | no (BC hold, total -7.2 ps) |
+| `fau_home_data` | 15,119 | 8 | 9,213 | 42.8% | +8.6 | +43.0 | +901.2 | +43.0 | +167.3 | +16.0 | +1,059.9 | +32.8 | 0 | 0 | yes |
 
-The data path's run misses hold at BC by 2.1 ps on the write buffer
-macros' data pins after detailed routing. Its run now repairs hold with
-30 ps of margin (`syn/home_config.mk`), and that second attempt was not made.
+The data path's run above is its second attempt on this RTL. The first
+missed hold at BC by 2.1 ps (total -7.2 ps) on the write buffer macros' data
+pins after detailed routing; the second repairs hold with 30 ps of margin
+(`syn/home_config.mk`) and is clean.
 The snoop engine's run on this release's RTL, with its per-agent target
 pointers, was in detailed routing when the release was made, and the snoop
 filter's run was not started. Its earlier attempts on the channel-hold RTL
@@ -644,11 +650,13 @@ on the RTL before this release's repairs:
   have no proof.
 - Of the home node's layout runs, those of the register file, the memory
   interface and ingress are clean on this release's RTL and constraints, with
-  the reset timed, and the data path misses hold at BC by 2.1 ps. The snoop engine's
+  the reset timed, and so is the data path's second attempt, which repairs
+  hold with 30 ps of margin after the first missed hold at BC by 2.1 ps. The
+  snoop engine's run on this RTL had not finished when this release was made;
+  its earlier
   second attempt, on its new channel hold, had no setup or hold violation
   after global routing (+101.6 ps) and its detailed router was killed when
-  the machine ran out of memory. The data path's clean run and every other
-  run predate the reset timing, and none was repeated. The snoop filter's
+  the machine ran out of memory. The snoop filter's
   second attempt, with the lookup ports budgeted as flop outputs, met setup
   and hold after placement and clock tree synthesis, failed setup by 100.9 ps
   and hold by 30.0 ps after global routing, and was stopped before detailed
