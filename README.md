@@ -653,11 +653,10 @@ on the RTL before this release's repairs:
   the reset timed, and so is the data path's second attempt, which repairs
   hold with 30 ps of margin after the first missed hold at BC by 2.1 ps. The
   snoop engine's run on this RTL had not finished when this release was made;
-  its earlier
-  second attempt, on its new channel hold, had no setup or hold violation
-  after global routing (+101.6 ps) and its detailed router was killed when
-  the machine ran out of memory. The snoop filter's
-  second attempt, with the lookup ports budgeted as flop outputs, met setup
+  its earlier second attempt, on its new channel hold, had no setup or hold
+  violation after global routing (+101.6 ps) and its detailed router was
+  killed when the machine ran out of memory. The snoop filter's second
+  attempt, with the lookup ports budgeted as flop outputs, met setup
   and hold after placement and clock tree synthesis, failed setup by 100.9 ps
   and hold by 30.0 ps after global routing, and was stopped before detailed
   routing. Its failing path ran from the update port through the sweep's bank
